@@ -1,0 +1,43 @@
+// Request aggregation to matching engine: the eligible request matrix, and back
+// the pairs that matchings in flight still hold
+interface mcq_snapshot_if;
+  import mcq_pkg::*;
+
+  // Snapshot, valid on every even slot phase. Indexed [input][output].
+  logic                                            snap_valid;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]             req;
+  class_t [NUM_PORTS-1:0][NUM_PORTS-1:0]           req_class;
+  level_t [NUM_PORTS-1:0][NUM_PORTS-1:0]           req_level;
+  sched_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0]     req_count;
+
+  // Holds of matchings in flight, one slot per matching. A slot holds (i, j)
+  // while its matching has matched the pair, or while the pair is in its
+  // snapshot and neither i nor j is matched yet in it. A slot is released in
+  // the cycle after its issue, the same edge on which the issue lowers the
+  // schedulable counts.
+  logic [MAX_INFLIGHT-1:0]                                   hold_valid;
+  logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0]     hold;
+  class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0]   hold_class;
+
+  modport agg(
+      output snap_valid,
+      output req,
+      output req_class,
+      output req_level,
+      output req_count,
+      input hold_valid,
+      input hold,
+      input hold_class
+  );
+
+  modport engine(
+      input snap_valid,
+      input req,
+      input req_class,
+      input req_level,
+      input req_count,
+      output hold_valid,
+      output hold,
+      output hold_class
+  );
+endinterface

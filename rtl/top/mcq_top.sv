@@ -1,0 +1,219 @@
+// Moselle-CIOQ switch top. Every port's ingress, input buffer, output queue and
+// egress sit in one generate loop, the scheduler, crossbar and registers are
+// shared. Only flat ports leave this level.
+module mcq_top
+  import mcq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic preset_n,
+
+    // Receive streams and lossless credit return
+    input  logic [NUM_PORTS-1:0]              rx_valid,
+    input  logic [NUM_PORTS-1:0]              rx_sop,
+    input  logic [NUM_PORTS-1:0]              rx_eop,
+    input  logic [NUM_PORTS-1:0][CLASS_W-1:0] rx_vc,
+    input  logic [NUM_PORTS-1:0][ DATA_W-1:0] rx_data,
+    output logic [NUM_PORTS-1:0]              rx_credit_valid,
+    output logic [NUM_PORTS-1:0][CLASS_W-1:0] rx_credit_vc,
+
+    // Transmit streams and downstream credits
+    output logic [NUM_PORTS-1:0]              tx_valid,
+    output logic [NUM_PORTS-1:0]              tx_sop,
+    output logic [NUM_PORTS-1:0]              tx_eop,
+    output logic [NUM_PORTS-1:0][CLASS_W-1:0] tx_vc,
+    output logic [NUM_PORTS-1:0][ DATA_W-1:0] tx_data,
+    input  logic [NUM_PORTS-1:0]              tx_credit_valid,
+    input  logic [NUM_PORTS-1:0][CLASS_W-1:0] tx_credit_vc,
+
+    output logic [NUM_PORTS-1:0] port_up,
+
+    // APB4 register access
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_DATA_W-1:0] pwdata,
+    input  logic [           3:0] pstrb,
+    input  logic [           2:0] pprot,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
+
+    output logic irq
+);
+
+  logic   core_rst_n;
+  logic   csr_rst_n;
+  phase_t phase;
+
+  // Resets
+  mcq_reset_sync u_core_reset_sync (
+      .clk      (clk),
+      .rst_in_n (rst_n),
+      .rst_out_n(core_rst_n)
+  );
+
+  mcq_reset_sync u_csr_reset_sync (
+      .clk      (clk),
+      .rst_in_n (preset_n),
+      .rst_out_n(csr_rst_n)
+  );
+
+  mcq_slot_timer u_slot_timer (
+      .clk  (clk),
+      .rst_n(core_rst_n),
+      .phase(phase)
+  );
+
+  // Shared links
+  mcq_cfg_if cfg ();
+  mcq_snapshot_if snapshot ();
+  mcq_issue_if issue ();
+  mcq_mcast_if mcast ();
+  mcq_sched_count_if sched_count[NUM_PORTS] ();
+  mcq_bp_if oq_bp[NUM_PORTS] ();
+  mcq_beat_if readout[NUM_PORTS] ();
+  mcq_beat_if xbar_out[NUM_PORTS] ();
+  mcq_event_if events[NUM_PORTS] ();
+
+  assign port_up = cfg.port_up;
+
+  // Multicast scheduler is not part of this build, so it never claims
+  assign mcast.early_in_busy = '0;
+  assign mcast.early_out_claim = '0;
+  assign mcast.early_out_src = '0;
+  assign mcast.early_out_class = '0;
+  assign mcast.late_in_busy = '0;
+  assign mcast.late_out_claim = '0;
+  assign mcast.late_out_src = '0;
+  assign mcast.late_out_class = '0;
+
+  // Per-port units
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    mcq_cell_if cell ();
+    mcq_admit_if admit ();
+    mcq_oq_egress_if oq_egress ();
+
+    mcq_ingress_port u_ingress_port (
+        .clk     (clk),
+        .port_id (port_t'(p)),
+        .rst_n   (core_rst_n),
+        .rx_valid(rx_valid[p]),
+        .rx_sop  (rx_sop[p]),
+        .rx_eop  (rx_eop[p]),
+        .rx_vc   (rx_vc[p]),
+        .rx_data (rx_data[p]),
+        .cfg     (cfg.unit),
+        .cell    (cell.port),
+        .events  (events[p].ingress_port)
+    );
+
+    mcq_admission u_admission (
+        .clk            (clk),
+        .port_id        (port_t'(p)),
+        .rst_n          (core_rst_n),
+        .cfg            (cfg.unit),
+        .cell           (cell.sink),
+        .admit          (admit.admission),
+        .rx_credit_valid(rx_credit_valid[p]),
+        .rx_credit_vc   (rx_credit_vc[p]),
+        .events         (events[p].admission_unit)
+    );
+
+    mcq_ingress_buffer u_ingress_buffer (
+        .clk    (clk),
+        .port_id(port_t'(p)),
+        .rst_n  (core_rst_n),
+        .phase  (phase),
+        .cfg    (cfg.unit),
+        .cell   (cell.sink),
+        .admit  (admit.buffer),
+        .issue  (issue.sink),
+        .count  (sched_count[p].buffer),
+        .readout(readout[p].src),
+        .events (events[p].buffer_unit)
+    );
+
+    mcq_output_queue u_output_queue (
+        .clk   (clk),
+        .port_id(port_t'(p)),
+        .rst_n (core_rst_n),
+        .phase (phase),
+        .cfg   (cfg.unit),
+        .issue (issue.sink),
+        .xbar  (xbar_out[p].dst),
+        .bp    (oq_bp[p].oq),
+        .egress(oq_egress.oq),
+        .events(events[p].oq_unit)
+    );
+
+    mcq_egress_sched u_egress_sched (
+        .clk            (clk),
+        .port_id        (port_t'(p)),
+        .rst_n          (core_rst_n),
+        .phase          (phase),
+        .cfg            (cfg.unit),
+        .oq             (oq_egress.egress),
+        .tx_valid       (tx_valid[p]),
+        .tx_sop         (tx_sop[p]),
+        .tx_eop         (tx_eop[p]),
+        .tx_vc          (tx_vc[p]),
+        .tx_data        (tx_data[p]),
+        .tx_credit_valid(tx_credit_valid[p]),
+        .tx_credit_vc   (tx_credit_vc[p]),
+        .events         (events[p].egress_unit)
+    );
+  end
+
+  // Scheduler
+  mcq_request_agg u_request_agg (
+      .clk     (clk),
+      .rst_n   (core_rst_n),
+      .phase   (phase),
+      .cfg     (cfg.unit),
+      .count   (sched_count),
+      .bp      (oq_bp),
+      .snapshot(snapshot.agg),
+      .issue   (issue.sink)
+  );
+
+  mcq_match_engine u_match_engine (
+      .clk     (clk),
+      .rst_n   (core_rst_n),
+      .phase   (phase),
+      .cfg     (cfg.unit),
+      .snapshot(snapshot.engine),
+      .mcast   (mcast.engine),
+      .issue   (issue.engine)
+  );
+
+  mcq_crossbar u_crossbar (
+      .clk    (clk),
+      .rst_n  (core_rst_n),
+      .issue  (issue.sink),
+      .readout(readout),
+      .xbar   (xbar_out)
+  );
+
+  // Registers
+  mcq_csr u_csr (
+      .clk       (clk),
+      .core_rst_n(core_rst_n),
+      .csr_rst_n (csr_rst_n),
+      .paddr     (paddr),
+      .psel      (psel),
+      .penable   (penable),
+      .pwrite    (pwrite),
+      .pwdata    (pwdata),
+      .pstrb     (pstrb),
+      .pprot     (pprot),
+      .prdata    (prdata),
+      .pready    (pready),
+      .pslverr   (pslverr),
+      .irq       (irq),
+      .cfg       (cfg.csr),
+      .events    (events)
+  );
+
+endmodule
