@@ -1,0 +1,638 @@
+Moselle-CIOQ interface specification
+====================================
+
+Moselle-CIOQ is a 32-port cell switch. Each port receives and sends fixed
+cells of four 512-bit beats on one 425 MHz clock, so a port carries at most
+one cell every four cycles (217.6 Gb/s). This document gives what is seen at
+the ports and registers: the cell format, the credit protocol, what happens to
+every cell that enters, the resets, the register map and the ordering rules.
+Everything here can be checked from the pins. The number of ports is the
+design parameter ``NUM_PORTS`` (32 shipped, 4, 8 and 16 for fast builds).
+
+Ports
+-----
+
+Every per-port signal is a packed vector with one element per port, indexed
+by port number (``rx_data[p]`` is the 512-bit beat of port ``p``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width per port
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - the only clock, 425 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - core reset, active low
+   * - ``preset_n``
+     - in
+     - 1
+     - register reset, active low
+   * - ``rx_valid``, ``rx_sop``, ``rx_eop``
+     - in
+     - 1
+     - receive beat valid, first beat, last beat
+   * - ``rx_vc``
+     - in
+     - 3
+     - credit class charged by the sender, valid with ``rx_sop``
+   * - ``rx_data``
+     - in
+     - 512
+     - receive beat
+   * - ``rx_credit_valid``, ``rx_credit_vc``
+     - out
+     - 1, 3
+     - one lossless credit returned to the sender
+   * - ``tx_valid``, ``tx_sop``, ``tx_eop``
+     - out
+     - 1
+     - transmit beat valid, first beat, last beat
+   * - ``tx_vc``
+     - out
+     - 3
+     - class of the cell, valid on every beat
+   * - ``tx_data``
+     - out
+     - 512
+     - transmit beat
+   * - ``tx_credit_valid``, ``tx_credit_vc``
+     - in
+     - 1, 3
+     - one downstream credit returned by the receiver
+   * - ``port_up``
+     - out
+     - 1
+     - port enabled and out of reset, credit state valid
+   * - ``paddr``
+     - in
+     - 16
+     - APB4 byte address
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``pwdata``, ``prdata``
+     - in, out
+     - 32
+     - APB4 data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 write byte enables
+   * - ``pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``pready``, ``pslverr``
+     - out
+     - 1
+     - APB4 completion and error
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt
+
+All inputs are sampled and all outputs are driven on the rising edge of
+``clk``. Both reset inputs pass a two-stage synchronizer, so a reset takes
+effect, and ends, two cycles after the pin changes.
+
+Cell format
+-----------
+
+A cell is exactly four beats. Beat 0 carries ``rx_sop`` and ``rx_vc``, beat 3
+carries ``rx_eop``. The sender may leave idle cycles anywhere, including
+between the beats of one cell. There is no ready signal: the switch accepts
+every beat.
+
+The header is bits [127:0] of beat 0. The rest of the cell (240 bytes) is
+payload, which the switch never inspects. The switch sends the header and the
+payload unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [0]
+     - type
+     - 0 unicast, 1 multicast
+   * - [3:1]
+     - class
+     - traffic class of the header, mapped by ``CLASS_MAP``
+   * - [8:4]
+     - destination
+     - output port of a unicast cell
+   * - [15:9]
+     - opaque
+     - passed through
+   * - [47:16]
+     - fanout
+     - output ports of a multicast cell, bit ``p`` for port ``p``
+   * - [111:48]
+     - opaque
+     - passed through
+   * - [127:112]
+     - CRC
+     - CRC-16 over bits [111:0]
+
+The CRC is CRC-16/CCITT-FALSE: polynomial 0x1021, initial value 0xFFFF, no
+reflection and no final XOR. The message is the 14 header bytes, byte 0
+(bits [7:0]) first and each byte most significant bit first. The check value
+of the ASCII string ``123456789`` is 0x29B1.
+
+Class mapping
+-------------
+
+The class of a cell is its header class mapped through the ``CLASS_MAP``
+register of its input port. A class is active when its bit in
+``CLASS_ENABLE`` is set. Each class is either lossy or lossless
+(``CLASS_CTRL.LOSSLESS``). For a lossless class the mapped class must equal
+``rx_vc``, because the sender charged a credit of that class. A cell keeps its
+class through the switch, and ``tx_vc`` gives it on the transmit side.
+
+Receive framing
+---------------
+
+The receive side of each port follows a small state machine. In IDLE the port
+is between cells. In IN_CELL it expects beats 1 to 3 of a cell. In HUNT it
+discards beats after an error until the next start of cell.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Beat seen
+     - Action
+   * - IDLE, HUNT
+     - ``rx_sop`` without ``rx_eop``
+     - start a cell, go to IN_CELL
+   * - IDLE, HUNT
+     - ``rx_sop`` with ``rx_eop``
+     - framing error, go to IDLE
+   * - IDLE
+     - no ``rx_sop``
+     - framing error, go to HUNT
+   * - HUNT
+     - no ``rx_sop``
+     - discard silently
+   * - IN_CELL
+     - ``rx_sop``
+     - framing error for the cell in progress, which is dropped, and the new
+       beat starts a cell
+   * - IN_CELL
+     - ``rx_eop`` on beat 1 or 2
+     - framing error, cell dropped, go to IDLE
+   * - IN_CELL
+     - beat 3 without ``rx_eop``
+     - framing error, cell dropped, go to HUNT
+   * - IN_CELL
+     - beat 3 with ``rx_eop``
+     - cell complete, go to IDLE
+
+Every framing error increments ``FRAMING_ERRORS`` of the port by one.
+
+Errors and drops
+----------------
+
+The checks below are made on beat 0 in this order, and the first that fails
+decides. A cell that fails is dropped whole. Its remaining beats are still
+framed, and a framing error among them is counted too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Condition
+     - Counter
+     - Credit
+   * - 1
+     - ``port_up`` of the port is low when ``rx_sop`` arrives
+     - ``DISABLED_DROPS`` of the port
+     - none
+   * - 2
+     - header CRC mismatch
+     - ``CRC_ERRORS`` of the port
+     - on ``rx_vc``
+   * - 3
+     - mapped class not active, or lossless and different from ``rx_vc``
+     - ``CLASS_ERRORS`` of the port
+     - on ``rx_vc``
+   * - 4
+     - unicast destination at or above ``NUM_PORTS`` or with ``port_up``
+       low, or multicast fanout empty after removing ports that are down
+     - ``NODEST_DROPS`` of the port and mapped class
+     - on ``rx_vc``
+   * - 5
+     - lossy cell refused by admission
+     - ``CONGESTION_DROPS`` of the port and class
+     - none
+   * - 6
+     - lossless cell with no reserve left (the sender overran its credits)
+     - ``PROTOCOL_ERRORS`` of the port, interrupt ``PROTOCOL_ERROR``
+     - on ``rx_vc``
+   * - 7
+     - cell for a quarantined queue
+     - ``QUARANTINE_DROPS`` of the port and class
+     - on ``rx_vc``
+
+A cell killed by a framing error (the cell in progress at an unexpected
+``rx_sop``, an early ``rx_eop`` or a missing one) also owes a credit on its
+``rx_vc``. "A credit on ``rx_vc``" means one credit returned on
+``rx_credit_*`` when class ``rx_vc`` is lossless, and nothing for a lossy
+class. Every cell that started with ``rx_sop`` while ``port_up`` was high
+owes exactly one credit on its ``rx_vc`` when that class is lossless, whatever
+happens to it: it is returned when the cell is dropped, or when its buffer is
+freed after it has been sent across the switch. A cell whose ``rx_sop`` was
+taken while ``port_up`` was high completes normally even if ``port_up`` falls
+before its last beat.
+
+Data errors found in the switch's memories are corrected when a single bit is
+wrong and counted in ``ECC_CORRECTED``. A cell with an uncorrectable data
+error is dropped at the output queue (``OQ_POISON_DROPS``) or, if the error is
+found in the output queue itself, at the egress before its first beat is sent
+(``EGRESS_POISON_DROPS``), so a corrupted cell never leaves the switch.
+
+Admission
+---------
+
+Each input holds 1,024 cells (``IB_CELLS``). Eight of them (``IB_SPARE``) are
+kept outside all accounting so that a free-list address lost to an
+uncorrectable error never takes a buffer that a credit stands for. The rest is
+divided into a reserve per active lossless class, equal to its ``LL_CREDITS``,
+and a shared pool ``P`` for the lossy classes. When the reserves add up to
+more than ``IB_CELLS - IB_SPARE``, ``CONFIG_STATUS.RESERVE_OVERCOMMIT`` is set
+and ``P`` is zero.
+
+A lossy cell of class ``c`` for queue ``q`` is admitted when all of these
+hold, with ``F`` the free part of ``P`` (``P`` less the lossy cells stored at
+the input):
+
+* the length of ``q`` (cells enqueued and not yet taken by a matching) is
+  below ``F`` scaled by 2 to the power ``ALPHA_EXP`` of ``c``,
+* the cells of class ``c`` stored at the input are below ``F`` scaled by 2 to
+  the power ``BETA_EXP`` of ``c``,
+* ``F`` is above zero.
+
+Scaling by a negative exponent shifts right and drops the fraction. A cell is
+stored from its first beat until its last beat has been read out of the input
+buffer. A lossless cell of class ``c`` is admitted while the stored cells of
+``c`` are below ``LL_CREDITS`` of ``c``. Congestion drops therefore never hit a
+lossless class.
+
+Credits and port_up
+-------------------
+
+``port_up`` is high when the port is enabled in ``PORT_CTRL``, the core is out
+of reset, and ``port_up`` has been low for at least ``PORT_UP_MIN`` cycles
+since it last fell (time in reset counts). It falls at once when the port is
+disabled or ``rst_n`` is asserted. ``PORT_UP_MIN`` must be set above the round
+trip of the link, including its SerDes and PCS, so that no cell or credit sent
+before the fall arrives after the rise.
+
+While ``port_up`` is low:
+
+* every cell that starts on the receive side is dropped and counted in
+  ``DISABLED_DROPS``, and no credit is owed for it,
+* no credit is returned on ``rx_credit_*`` and no cell is sent on ``tx_*``,
+* ``tx_credit_*`` is ignored,
+* the upstream sender must set its credit counts for the port to zero, and
+  the downstream receiver must discard what it holds from the port and return
+  no credit for it.
+
+When ``port_up`` rises, the ingress advertises ``LL_CREDITS`` credits for each
+active lossless class, one per cycle, in any order between classes. From then
+on it returns one credit per cell as given under "Errors and drops". At most
+one credit leaves per cycle, and credits that come due together are queued,
+never lost.
+
+On the transmit side, the credit count of each class is loaded from
+``TX_CREDITS`` when ``port_up`` rises, decremented by each cell sent in that
+class, and incremented by each ``tx_credit_valid`` with ``tx_credit_vc`` equal
+to the class. A class is sent only while its count is above zero. A credit
+that would take the count above ``TX_CREDITS`` is ignored, counted in
+``TX_CREDIT_ERRORS`` and raises interrupt ``TX_CREDIT_ERROR``.
+
+Transmit scheduling
+-------------------
+
+Each output holds 256 cells (``OQ_CELLS``) in eight class queues. Cells are
+sent four beats back to back. A class is eligible when it holds a cell, holds
+a downstream credit and is active. Classes marked ``STRICT`` are served first,
+the higher ``LEVEL`` first and, at equal level, the higher class number. The
+other classes share what is left by deficit weighted round robin with a
+quantum of ``QUANTUM`` cells each. Over a long run in which they stay
+backlogged, class ``c`` receives ``QUANTUM[c]`` divided by the sum of the
+quanta of the backlogged round-robin classes.
+
+A rate pacer limits each port to its configured rate. An accumulator adds
+``RATE_INC`` every cycle, in units of 1/65536 cell, saturating at two cells. A
+cell starts only when the accumulator holds a whole cell, which the cell then
+pays. The rate in Gb/s is ``RATE_INC`` times 0.01328125. Examples are 15059
+for 200 Gb/s, 7530 for 100 Gb/s and 1882 for 25 Gb/s. The reset value 0x10000
+imposes no limit beyond the four-cycle cell.
+
+Resets
+------
+
+``rst_n`` alone empties every queue and resets the scheduler, the pointers and
+all credit state. Registers and counters keep their values. While it is
+asserted, and for ``PORT_UP_MIN`` cycles after it ends, every ``port_up`` is
+low. Beats received while the core is in reset are ignored and not counted.
+After reset each enabled port raises ``port_up`` and advertises its credits
+again, as above.
+
+``preset_n`` alone returns every register and counter to its reset value.
+Because ``PORT_CTRL.ENABLE`` resets to zero, every ``port_up`` falls, and the
+switch treats each port as disabled. While ``preset_n`` is asserted the APB
+slave holds ``pready`` low, so no transfer completes. A transfer that is
+pending when the reset ends completes normally.
+
+Port disable
+------------
+
+Clearing ``PORT_CTRL.ENABLE`` of port ``p`` lowers its ``port_up`` at once and
+removes ``p`` from scheduling as an input and as an output. Matchings already
+in flight complete. The cells still queued at input ``p``, the cells queued at
+other inputs for output ``p`` and the cells in output queue ``p`` are then
+discarded and counted in ``FLUSH_DROPS`` of the port and class where they
+were stored, lossless credits are returned to other inputs' senders for their
+discarded cells, and ``PORT_STATUS`` reports the port disabled. Enabling the
+port starts it empty.
+
+Ordering
+--------
+
+For each input, output and class, cells leave in the order in which they
+arrived, and none is lost or duplicated except by the counted drops above.
+This holds for unicast and multicast cells together: a unicast cell never
+overtakes an older multicast cell of the same input and class that names the
+same output, and the reverse.
+
+Where requests meet on one resource, the outcome is:
+
+* Two matchings may take cells from the same queue two cycles apart. Each
+  takes a different cell, in queue order, and a queue holding one cell is
+  taken by one matching only.
+* A cell that arrives in the same cycle as a matching takes the last cell of
+  its queue joins the queue behind it. A cell can be taken by a matching only
+  after its last beat is stored.
+* Cells of different inputs for one output, and cells of different classes,
+  have no defined order between them. The matching and the transmit scheduler
+  decide it.
+* A credit returned in the same cycle as a cell is sent in its class is
+  counted, so the count moves by zero.
+
+Latency and targets
+-------------------
+
+Zero-load latency is measured from the last beat of a cell into the switch to
+its first beat out. Its limit is 80 cycles.
+
+The queue and throughput targets of the requirements are measured as the
+architecture's section "Performance targets and their measurement" defines
+them: waiting time is latency less the pair's zero-load latency, mean queues
+follow from Little's law, and delivered cells are counted after a drain.
+
+Register map
+------------
+
+The register file is an APB4 slave with 32-bit data and 16-bit byte
+addresses. Accesses are word aligned and ``paddr[1:0]`` is ignored. The slave
+may insert wait states. An access to an unmapped or reserved address, or to a
+port at or above ``NUM_PORTS``, completes with ``pslverr`` and has no other
+effect, and a read of it returns zero. Writes to read-only registers are
+ignored without error. ``pstrb`` applies to writes and ``pprot`` is ignored.
+A register write takes effect in the units within four cycles of its
+completion. Registers and counters are reset only by ``preset_n``.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Bits
+     - Reset
+     - Meaning
+   * - 0x0000
+     - ``ID``
+     - [31:0] RO
+     - 0x4D435131
+     - block identifier
+   * - 0x0004
+     - ``PARAMS``
+     - [7:0], [15:8], [31:16] RO
+     - 32, 8, 1024
+     - ``NUM_PORTS``, number of classes, ``IB_CELLS``
+   * - 0x0008
+     - ``CLASS_ENABLE``
+     - [7:0]
+     - 0xFF
+     - active classes
+   * - 0x000C
+     - ``SCHED_CTRL``
+     - [0] ``STARTER``
+     - 0
+     - 0 round-robin, 1 queue-proportional
+   * -
+     -
+     - [6:4] ``ITER_BUDGET``
+     - 4
+     - iSLIP iterations, stored as written, used clamped to 1 to 4
+   * -
+     -
+     - [15:8] ``MCAST_WEIGHT``
+     - 1
+     - multicast turn weight against unicast
+   * - 0x0010
+     - ``PORT_UP_MIN``
+     - [15:0]
+     - 64
+     - minimum low time of ``port_up`` in cycles
+   * - 0x0014
+     - ``CONFIG_STATUS``
+     - [0] RO ``RESERVE_OVERCOMMIT``
+     - 0
+     - lossless reserves exceed ``IB_CELLS - IB_SPARE``
+   * - 0x0020
+     - ``IRQ_STATUS``
+     - [4:0] W1C
+     - 0
+     - interrupt causes, below
+   * - 0x0024
+     - ``IRQ_ENABLE``
+     - [4:0]
+     - 0
+     - interrupt enables
+
+``irq`` is high while any bit is set in both ``IRQ_STATUS`` and
+``IRQ_ENABLE``. The causes are bit 0 ``PROTOCOL_ERROR`` (a lossless overrun
+on any port), bit 1 ``TX_CREDIT_ERROR``, bit 2 ``CONFIG_ERROR`` (set when
+``RESERVE_OVERCOMMIT`` becomes one), bit 3 ``ECC_UNCORRECTABLE`` and bit 4
+``ECC_CORRECTED``. Addresses 0x0040 to 0x00FF are reserved for the error logs.
+
+Class registers
+~~~~~~~~~~~~~~~
+
+Class ``c`` (0 to 7) has its registers at 0x0100 + 0x20 × ``c``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Reset
+     - Meaning
+   * - 0x00
+     - ``CLASS_CTRL``
+     - [0] ``LOSSLESS``, [1] ``STRICT``, [6:4] ``LEVEL``
+     - 0, 0, 0
+     - lossless class, strict priority at egress, fabric priority (larger
+       first)
+   * - 0x04
+     - ``QUANTUM``
+     - [15:0]
+     - 1
+     - round-robin quantum in cells
+   * - 0x08
+     - ``ADMIT``
+     - [3:0] ``ALPHA_EXP``, [7:4] ``BETA_EXP``
+     - 0, 1
+     - signed exponents of the admission factors
+   * - 0x0C
+     - ``LL_CREDITS``
+     - [10:0]
+     - 64
+     - lossless credits and reserve per input
+   * - 0x10
+     - ``OQ_LIMIT``
+     - [8:0]
+     - 256
+     - output-queue limit of the class in cells
+   * - 0x14
+     - ``TX_CREDITS``
+     - [15:0]
+     - 128
+     - downstream credits per output loaded at ``port_up``
+
+Port registers
+~~~~~~~~~~~~~~
+
+Port ``p`` has its registers at 0x0800 + 0x20 × ``p``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Reset
+     - Meaning
+   * - 0x00
+     - ``PORT_CTRL``
+     - [0] ``ENABLE``
+     - 0
+     - port enable
+   * - 0x04
+     - ``RATE_INC``
+     - [16:0]
+     - 0x10000
+     - pacer increment in 1/65536 cell per cycle
+   * - 0x08
+     - ``CLASS_MAP``
+     - [3h+2:3h] for header class h
+     - 0xFAC688
+     - mapped class of each header class (identity at reset)
+   * - 0x0C
+     - ``PORT_STATUS``
+     - [0] RO ``PORT_UP``, [1] RO ``ENABLED``
+     - 0
+     - ``port_up`` and the configured enable
+
+Counters
+~~~~~~~~
+
+Counters are 48 bits wide, read only and wrap. Each takes eight bytes: the
+low word at +0 and bits [47:32] in [15:0] of the word at +4. A read of a low
+word returns bits [31:0] and copies bits [47:32] into a holding register,
+which a read of any high word returns, so software reads the low word first.
+No event is lost or counted twice, at any rate.
+
+Counter ``k`` of port ``p`` and class ``c`` is at 0x4000 + 8 × (64 × ``p`` +
+8 × ``c`` + ``k``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - Name
+     - Counts
+   * - 0
+     - ``RX_CELLS``
+     - cells admitted at input ``p`` in class ``c``
+   * - 1
+     - ``TX_CELLS``
+     - cells sent by output ``p`` in class ``c``
+   * - 2
+     - ``CONGESTION_DROPS``
+     - lossy cells refused by admission
+   * - 3
+     - ``NODEST_DROPS``
+     - cells without a destination that is up
+   * - 4
+     - ``QUARANTINE_DROPS``
+     - cells dropped for a quarantined queue
+   * - 5
+     - ``FLUSH_DROPS``
+     - cells discarded by a port disable
+   * - 6
+     - ``OQ_POISON_DROPS``
+     - cells with an uncorrectable error dropped at output ``p``
+   * - 7
+     - reserved
+     - reads zero
+
+Counter ``k`` of port ``p`` is at 0x8000 + 8 × (8 × ``p`` + ``k``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - Name
+     - Counts
+   * - 0
+     - ``CRC_ERRORS``
+     - header CRC mismatches
+   * - 1
+     - ``FRAMING_ERRORS``
+     - framing errors
+   * - 2
+     - ``CLASS_ERRORS``
+     - cells with a class error
+   * - 3
+     - ``PROTOCOL_ERRORS``
+     - lossless cells above the reserve
+   * - 4
+     - ``DISABLED_DROPS``
+     - cells received while ``port_up`` was low
+   * - 5
+     - ``TX_CREDIT_ERRORS``
+     - downstream credits above ``TX_CREDITS``
+   * - 6
+     - ``EGRESS_POISON_DROPS``
+     - cells with an uncorrectable error in the output queue
+   * - 7
+     - ``ECC_CORRECTED``
+     - single-bit errors corrected at this port's input buffer and output
+       queue
