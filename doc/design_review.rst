@@ -1,0 +1,169 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and had only the requirements and the plan. Each row is a case that broke the
+plan, worked through step by step, with the fix that is now in the
+architecture and the test or run that covers it. The test column names the
+test in ``make test`` (or another make target) that shows the case, or says
+that the covering test is not in place yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - 1
+     - In queue-proportional mode, matching m+1 proposes a one-cell VOQ that
+       matching m already took, because the starter read the buffer's queue
+       lengths. Both issue it. The starter can also pick a back-pressured
+       output and leaves the pair without a class.
+     - high
+     - A starter proposal that is not a request of the snapshot is dropped,
+       and a kept one takes the snapshot's class. Validity requires every
+       matched pair to be a snapshot request.
+     - Not in place: the queue-proportional starter is not built yet. The
+       engine checker already asserts matched implies requested.
+   * - 2
+     - Every request reserved its pair for the whole 16-cycle flight, so an
+       input with single cells for three outputs sent one cell per eight
+       matchings instead of one per matching.
+     - high
+     - A matching holds a pair only while it has matched it, or while the
+       pair is in its snapshot and neither end is matched yet.
+     - ``request_agg`` unit test (three single cells), top test
+       ``review_three_single_cells``, queue-target sweep.
+   * - 3
+     - In the late multicast fill an input offered heads of two classes.
+       Output 1 took one, output 2 was granted the other, which the input
+       could not serve, so output 2 stayed free beside another input's
+       visible offer.
+     - high
+     - Each input offers exactly one multicast cell per matching, fixed at
+       the snapshot.
+     - Not in place: multicast is not built yet.
+   * - 4
+     - A multicast cell fully claimed in the early allocation left the head,
+       its reference count reached zero and its buffer was reused before the
+       read-outs 16 cycles later.
+     - high
+     - The reference count is the claims not yet read out, plus one while the
+       cell is head.
+     - Not in place: multicast is not built yet. The input-buffer checker
+       asserts no address is allocated twice.
+   * - 5
+     - The late fill of matching m and the early allocation of m+7 ran in one
+       cycle and both claimed one output for the same cell, which was then
+       delivered twice.
+     - high
+     - Early allocation and late fill run in cycles of opposite parity, and
+       an assertion checks each cell and output is claimed once.
+     - Not in place: multicast is not built yet. The engine keeps both
+       stages on opposite parities.
+   * - 6
+     - After a disable and enable, or either reset, the ingress advertised
+       credits while the sender still held its old ones, so lossless cells
+       overran the reserve. The egress reloaded credits while the receiver
+       still held cells.
+     - high
+     - A per-port ``port_up`` output. While it is low both link partners
+       clear their credit state.
+     - Top test ``resets`` (each reset alone in mid-traffic with credits held
+       by the partners).
+   * - 7
+     - A port disabled while a queued multicast cell named it stayed in the
+       cell's residue when the cell reached the head, so the queue stopped.
+     - high
+     - The residue is loaded as the fanout less the disabled ports, removed
+       ports are counted, and an empty residue frees the cell.
+     - Not in place: multicast and port disable are not built yet.
+   * - 8
+     - A double-bit error in a link pointer of a lossless VOQ holding 100
+       cells wrote off 97 buffers. Their credits were either withheld or
+       returned for buffers that did not exist. Matches in flight had no
+       cell and leaked output-queue space.
+     - high
+     - Owner tags and a reclaim walk free the written-off buffers and return
+       their credits. Matches in flight send a poisoned empty read-out. Lost
+       free-list addresses are counted.
+     - Not in place: the quarantine is not built yet. Uncorrectable pointer
+       errors are counted.
+   * - 9
+     - A saturating schedulable count topped up from the exact length counted
+       cells already issued but not yet dequeued, so it was one or two too
+       high and allowed a double match.
+     - medium
+     - Top-up only from a count that drops at issue.
+     - Request-aggregation checker (no underflow), ``ingress_buffer`` unit
+       test (count increments against the model), top test
+       ``review_deep_voq``.
+   * - 10
+     - Queue descriptors need three reads and three writes per slot, which a
+       one-port RAM cannot give.
+     - high
+     - Descriptors are in one-read-one-write storage or flops.
+     - RAM wrapper checker on port conflicts, ``ingress_buffer`` unit test.
+   * - 11
+     - At full rate on all ports about 15 counted events arrive per cycle,
+       far more than one read-modify-write per cycle on a counter RAM.
+     - medium
+     - An accumulator per counter in flops, flushed in turn into the counter
+       RAM.
+     - ``csr`` unit test (every event every cycle), top test ``errors``.
+   * - 12
+     - The 200,000-slot runs of the 32-port model may not fit the CI time,
+       and a short window counts cells in transit as lost.
+     - medium
+     - Delivered cells are counted after a drain. The simulation speed is
+       measured and the README says what CI runs.
+     - Top tests ``perf_*`` and the README's results table.
+   * - 13
+     - Owner tags sit in a RAM and are not swept after a re-initialization.
+       A stale tag of a buffer above the bump pointer still names its old
+       queue, so a reclaim walk for that queue frees a buffer that is not
+       allocated, which is later handed out twice.
+     - high
+     - The walk only considers addresses below the bump pointer. Every such
+       address was written since the last re-initialization, so its tag is
+       current.
+     - Not in place: the reclaim walk is not built yet.
+   * - 14
+     - The order between unicast and multicast cells of one input, output and
+       class was left undefined, but the requirements keep order per input,
+       output and class. A unicast cell behind a blocked multicast cell
+       overtook it.
+     - high
+     - The specification keeps the order for unicast and multicast together.
+       Arrivals are stamped per input and class, and a cell requests an
+       output only after every older cell of that class for that output has
+       been taken.
+     - Not in place: multicast is not built yet.
+   * - 15
+     - With a link delay of 20 cycles and ``port_up`` low for only 4 cycles,
+       a cell and a credit sent before the fall arrive after the rise. The
+       upstream ends with one credit too many and a lossless cell is later
+       dropped.
+     - high
+     - ``port_up`` stays low for at least ``PORT_UP_MIN`` cycles, which is
+       set above the link round trip, after resets and disables alike.
+     - ``csr`` unit test (minimum low time), top test ``resets``.
+   * - 16
+     - An uncorrectable error in beat 3 of a stored cell in the output queue
+       is found after beat 0 has left, so corrupted data is sent as good.
+     - high
+     - The output queue decodes all four beats before the first is sent. A
+       bad cell is dropped, counted and its downstream credit kept.
+     - ``output_queue`` unit test (double-bit error injection).
+   * - 17
+     - With reserves equal to the whole buffer and one free-list address lost
+       to an error, the upstream still holds credits for every buffer, so the
+       last lossless cell finds none.
+     - high
+     - Eight spare addresses are held outside the reserves and the pool, and
+       the reserves may not exceed the buffer less the spare.
+     - ``csr`` unit test (overcommit flag). Loss of an address is not built
+       yet.
