@@ -1,0 +1,177 @@
+// Assertions for mcq_output_queue
+module mcq_output_queue_chk
+  import mcq_pkg::*;
+(
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input phase_t                                        phase,
+    input xbar_beat_t  [            1:0]                 arrive,
+    input logic                                          reserve,
+    input class_t                                        reserve_class,
+    input logic                                          issue_plane,
+    input logic        [      BEATS-1:0]                 bank_write_a,
+    input logic        [      BEATS-1:0]                 bank_write_b,
+    input logic        [      BEATS-1:0]                 bank_read,
+    input logic                                          alloc,
+    input logic        [ OQ_COUNT_W-1:0]                 bump_count,
+    input logic                                          free_empty,
+    input logic                                          free_full,
+    input logic        [ OQ_COUNT_W-1:0]                 free_count,
+    input logic                                          free_push,
+    input logic                                          link,
+    input logic                                          drop,
+    input logic                                          read_done,
+    input class_t                                        complete_class,
+    input logic                                          release_cell,
+    input class_t                                        release_class,
+    input logic        [ OQ_COUNT_W-1:0]                 total,
+    input logic        [NUM_CLASSES-1:0][OQ_COUNT_W-1:0] count,
+    input logic        [NUM_CLASSES-1:0][OQ_COUNT_W-1:0] linked,
+    input oq_addr_t    [NUM_CLASSES-1:0]                 head,
+    input oq_addr_t    [NUM_CLASSES-1:0]                 tail,
+    input logic                                          next_write,
+    input logic                                          next_read,
+    input logic                                          read_valid,
+    input logic                                          read_ready,
+    input class_t                                        read_class,
+    input class_mask_t                                   cell_avail,
+    input class_mask_t                                   bp,
+    input logic                                          beat_valid,
+    input logic                                          beat_sop,
+    input logic                                          beat_eop,
+    input logic                                          cell_poison,
+    input oq_events_t                                    oq_events
+);
+
+  localparam phase_t START_PHASE_A = phase_t'(32'(ISSUE_PHASE_A) + ISSUE_TO_OQ);
+  localparam phase_t START_PHASE_B = phase_t'(32'(ISSUE_PHASE_B) + ISSUE_TO_OQ);
+
+  logic read_fire;
+  logic [OQ_COUNT_W-1:0] count_sum;
+  logic [OQ_COUNT_W-1:0] in_use;
+
+  assign read_fire = read_valid && read_ready;
+  assign in_use = bump_count - free_count;
+
+  always_comb begin
+    count_sum = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      count_sum = count_sum + count[c];
+    end
+  end
+
+  // Bank schedule
+  for (genvar b = 0; b < BEATS; b++) begin : g_bank
+    a_bank_one_access :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {bank_write_a[b], bank_write_b[b], bank_read[b]}
+    ));
+  end
+
+  a_read_ready_even :
+  assert property (@(posedge clk) disable iff (!rst_n) read_ready |-> !phase[0]);
+
+  // Arrivals
+  a_plane_a_start_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arrive[0].valid && arrive[0].sop |-> phase == START_PHASE_A);
+
+  a_plane_b_start_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arrive[1].valid && arrive[1].sop |-> phase == START_PHASE_B);
+
+  for (genvar p = 0; p < 2; p++) begin : g_plane
+    a_four_beats :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      arrive[p].valid && arrive[p].sop |->
+        !arrive[p].eop
+        ##1 (arrive[p].valid && !arrive[p].sop && !arrive[p].eop)
+        ##1 (arrive[p].valid && !arrive[p].sop && !arrive[p].eop)
+        ##1 (arrive[p].valid && !arrive[p].sop && arrive[p].eop));
+
+    a_beat_in_cell :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      arrive[p].valid && !arrive[p].sop |-> $past(
+        arrive[p].valid && !arrive[p].eop
+    ));
+
+    a_issue_then_arrival :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      reserve && (issue_plane == 1'(p)) |->
+        ##ISSUE_TO_OQ (arrive[p].valid && arrive[p].sop
+                       && (arrive[p].tclass == $past(
+        reserve_class, ISSUE_TO_OQ
+    ))));
+
+    a_arrival_was_issued :
+    assert property (@(posedge clk) disable iff (!rst_n) arrive[p].valid && arrive[p].sop |-> $past(
+        reserve && (issue_plane == 1'(p)), ISSUE_TO_OQ
+    ));
+  end
+
+  // Space
+  a_total_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) total <= OQ_COUNT_W'(OQ_CELLS));
+
+  a_total_is_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) total == count_sum);
+
+  a_alloc_has_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc && bump_count[OQ_ADDR_W] |-> !free_empty);
+
+  a_free_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) free_push |-> !free_full);
+
+  a_one_free_push :
+  assert property (@(posedge clk) disable iff (!rst_n) !(drop && read_done));
+
+  a_addresses_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) in_use <= total);
+
+  a_release_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) release_cell |-> count[release_class] != '0);
+
+  // Queues
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+    a_linked_reserved :
+    assert property (@(posedge clk) disable iff (!rst_n) linked[c] <= count[c]);
+
+    a_head_not_tail :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      linked[c] > OQ_COUNT_W'(1) |-> head[c] != tail[c]);
+  end
+
+  a_read_has_cell :
+  assert property (@(posedge clk) disable iff (!rst_n) read_fire |-> cell_avail[read_class]);
+
+  a_next_ram_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    next_write && next_read |-> tail[complete_class] != head[read_class]);
+
+  a_link_or_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) !(link && drop));
+
+  // Egress beats
+  a_egress_four_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat_valid && beat_sop |->
+      !beat_eop
+      ##1 (beat_valid && !beat_sop && !beat_eop)
+      ##1 (beat_valid && !beat_sop && !beat_eop)
+      ##1 (beat_valid && !beat_sop && beat_eop));
+
+  a_egress_beat_in_cell :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_sop |-> $past(
+      beat_valid && !beat_eop
+  ));
+
+  a_poison_with_sop :
+  assert property (@(posedge clk) disable iff (!rst_n) cell_poison |-> beat_valid && beat_sop);
+
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {bp, cell_avail, read_ready, beat_valid, beat_sop, beat_eop, cell_poison, oq_events}
+  ));
+
+endmodule
