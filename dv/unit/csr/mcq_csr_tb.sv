@@ -1,0 +1,1059 @@
+// Unit bench of mcq_csr. +test= picks regs, port_up, irq, counters, reset or all.
+//
+// One monitor keeps a cycle model of the registers, interrupts, port_up and
+// event counts, written from the specification, and checks every cycle's
+// outputs and every completed transfer against it. The test programs only
+// drive APB, resets and events.
+module mcq_csr_tb;
+  import mcq_pkg::*;
+  import mcq_csr_tb_pkg::*;
+  import mcq_unit_random_pkg::*;
+
+  localparam longint unsigned WATCHDOG_CYCLES = 3_000_000;
+  localparam int unsigned MAX_REPORTS = 20;
+  localparam int unsigned WORDS = (NUM_CLASSES + 1) * NUM_PORTS;
+  localparam int unsigned QUIET_CYCLES = 2 * WORDS + 16;
+
+  // Backdoor into the counter RAM, used only to start counters near a
+  // carry into the high word. Word g * NUM_PORTS + p holds the eight
+  // counters of port p and class g (g = 8 for the port counters), kind k at
+  // bits [48k+47:48k].
+  `define MCQ_CSR_TB_RAM dut.u_counters.u_ram.g_model.memory
+
+  logic                               clk;
+  logic                               core_rst_n;
+  logic                               csr_rst_n;
+  logic              [APB_ADDR_W-1:0] paddr;
+  logic                               psel;
+  logic                               penable;
+  logic                               pwrite;
+  logic              [APB_DATA_W-1:0] pwdata;
+  logic              [           3:0] pstrb;
+  logic              [           2:0] pprot;
+  logic              [APB_DATA_W-1:0] prdata;
+  logic                               pready;
+  logic                               pslverr;
+  logic                               irq;
+
+  ingress_events_t   [ NUM_PORTS-1:0] ev_ingress;
+  admission_events_t [ NUM_PORTS-1:0] ev_admission;
+  buffer_events_t    [ NUM_PORTS-1:0] ev_buffer;
+  oq_events_t        [ NUM_PORTS-1:0] ev_oq;
+  egress_events_t    [ NUM_PORTS-1:0] ev_egress;
+
+  mcq_cfg_if cfg ();
+  mcq_event_if events[NUM_PORTS] ();
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_events
+    assign events[p].ingress   = ev_ingress[p];
+    assign events[p].admission = ev_admission[p];
+    assign events[p].buffer    = ev_buffer[p];
+    assign events[p].oq        = ev_oq[p];
+    assign events[p].egress    = ev_egress[p];
+  end
+
+  mcq_csr dut (
+      .clk       (clk),
+      .core_rst_n(core_rst_n),
+      .csr_rst_n (csr_rst_n),
+      .paddr     (paddr),
+      .psel      (psel),
+      .penable   (penable),
+      .pwrite    (pwrite),
+      .pwdata    (pwdata),
+      .pstrb     (pstrb),
+      .pprot     (pprot),
+      .prdata    (prdata),
+      .pready    (pready),
+      .pslverr   (pslverr),
+      .irq       (irq),
+      .cfg       (cfg.csr),
+      .events    (events)
+  );
+
+  // Bench state
+  string                              test_name;
+  string                              run_name;
+  string                              seed_name;
+  longint unsigned                    rng_main;
+  longint unsigned                    rng_events;
+  longint unsigned                    cycle;
+  int unsigned                        errors;
+  bit                                 monitor_on;
+
+  // Event stimulus
+  bit                                 events_on;
+  bit                                 event_storm;
+  int unsigned                        event_percent;
+
+  // Model
+  logic              [          31:0] model_reg            [int unsigned];
+  logic              [IRQ_CAUSES-1:0] model_status;
+  logic              [IRQ_CAUSES-1:0] prev_status;
+  logic                               model_irq;
+  logic                               model_overcommit;
+  logic                               prev_overcommit;
+  logic              [ NUM_PORTS-1:0] model_up;
+  logic              [ NUM_PORTS-1:0] prev_up;
+  int unsigned                        model_down           [NUM_PORTS];
+  logic                               model_core_prev;
+  admission_events_t [ NUM_PORTS-1:0] held_admission;
+  buffer_events_t    [ NUM_PORTS-1:0] held_buffer;
+  oq_events_t        [ NUM_PORTS-1:0] held_oq;
+  egress_events_t    [ NUM_PORTS-1:0] held_egress;
+  longint unsigned                    class_count          [NUM_PORTS]    [8] [8];
+  longint unsigned                    port_count           [NUM_PORTS]    [8];
+
+  // Transfer and holding register tracking
+  bit                                 xfer_open;
+  longint unsigned                    xfer_lower;
+  longint unsigned                    hold_lower;
+  longint unsigned                    hold_upper;
+  logic              [          31:0] hold_low;
+
+  // Longest transfer, first psel cycle to completion cycle
+  longint unsigned                    xfer_start;
+  longint unsigned                    longest_register;
+  longint unsigned                    longest_counter_low;
+  longint unsigned                    longest_counter_high;
+
+  // Coverage of the stimulus, checked at the end
+  int unsigned                        seen_port_rise;
+  int unsigned                        seen_early_enable;
+  int unsigned                        seen_irq_rise;
+  int unsigned                        seen_config_error;
+  int unsigned                        seen_set_and_clear;
+  int unsigned                        seen_counter_reads;
+  int unsigned                        seen_wide_reads;
+  int unsigned                        seen_pending_reset;
+
+  // Reporting
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= MAX_REPORTS) begin
+      $display("[%0d] ERROR %s", cycle, message);
+    end
+  endfunction
+
+  function automatic int unsigned pick(int unsigned range);
+    return int'(next_random(rng_main) % longint'(range));
+  endfunction
+
+  function automatic bit chance(ref longint unsigned state, int unsigned percent);
+    return (next_random(state) % 100) < 64'(percent);
+  endfunction
+
+  // Clock, cycle count and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL %s: watchdog after %0d cycles", run_name, cycle);
+      $fatal(1);
+    end
+  end
+
+  task automatic step();
+    @(posedge clk);
+    #1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Model helpers
+
+  function automatic void model_reset();
+    int unsigned list[$];
+    rw_addresses(list);
+    model_reg.delete();
+    foreach (list[i]) begin
+      model_reg[list[i]] = decode(list[i]).reset;
+    end
+  endfunction
+
+  function automatic logic [31:0] reg_of(int unsigned addr);
+    return model_reg[addr];
+  endfunction
+
+  function automatic logic model_overcommit_now();
+    int unsigned sum;
+    logic [31:0] class_enable;
+    sum          = 0;
+    class_enable = reg_of(ADDR_CLASS_ENABLE);
+    for (int unsigned c = 0; c < 8; c++) begin
+      if (class_enable[c] && reg_of(CLASS_BASE + CLASS_STRIDE * c) [0]) begin
+        sum += reg_of(CLASS_BASE + CLASS_STRIDE * c + 'h0C) & 'h7FF;
+      end
+    end
+    return sum > RESERVE_LIMIT;
+  endfunction
+
+  function automatic longint unsigned model_count(reg_info_t info);
+    if (info.class_counter) begin
+      return class_count[info.port_number][info.class_number][info.counter_kind] & COUNTER_MASK;
+    end
+    return port_count[info.port_number][info.counter_kind] & COUNTER_MASK;
+  endfunction
+
+  function automatic void clear_counts();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int k = 0; k < 8; k++) begin
+        port_count[p][k] = 0;
+        for (int c = 0; c < 8; c++) begin
+          class_count[p][c][k] = 0;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void count_events();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      class_count[p][ev_admission[p].rx_class][0] += ev_admission[p].rx_cell;
+      class_count[p][ev_egress[p].tx_class][1] += ev_egress[p].tx_cell;
+      class_count[p][ev_admission[p].drop_class][2] += ev_admission[p].congestion_drop;
+      class_count[p][ev_ingress[p].nodest_class][3] += ev_ingress[p].nodest_drop;
+      class_count[p][ev_admission[p].drop_class][4] += ev_admission[p].quarantine_drop;
+      class_count[p][ev_oq[p].poison_class][6] += ev_oq[p].poison_drop;
+      port_count[p][0] += ev_ingress[p].crc_err;
+      port_count[p][1] += ev_ingress[p].framing_err;
+      port_count[p][2] += ev_ingress[p].class_err;
+      port_count[p][3] += ev_admission[p].protocol_err;
+      port_count[p][4] += ev_ingress[p].disabled_drop;
+      port_count[p][5] += ev_egress[p].credit_err;
+      port_count[p][6] += ev_egress[p].poison_drop;
+      port_count[p][7] += 64'(ev_buffer[p].ecc_corrected) + 64'(ev_buffer[p].ptr_corrected) +
+          64'(ev_oq[p].ecc_corrected);
+    end
+  endfunction
+
+  function automatic logic [IRQ_CAUSES-1:0] held_causes();
+    logic [IRQ_CAUSES-1:0] causes;
+    causes = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      causes[0] |= held_admission[p].protocol_err;
+      causes[1] |= held_egress[p].credit_err;
+      causes[3] |= held_buffer[p].ecc_uncorrected | held_buffer[p].ptr_uncorrected |
+          held_oq[p].ecc_uncorrected;
+      causes[4] |= held_buffer[p].ecc_corrected | held_buffer[p].ptr_corrected |
+          held_oq[p].ecc_corrected;
+    end
+    return causes;
+  endfunction
+
+  function automatic logic [31:0] strobe_mask(logic [3:0] strobe);
+    logic [31:0] mask;
+    for (int b = 0; b < 4; b++) begin
+      mask[8*b+:8] = {8{strobe[b]}};
+    end
+    return mask;
+  endfunction
+
+  // Every configuration output against the model
+  function automatic void check_cfg();
+    logic [31:0] value;
+    value = reg_of(ADDR_CLASS_ENABLE);
+    if (cfg.glb.class_enable !== value[7:0]) fail("cfg.glb.class_enable");
+    value = reg_of(ADDR_SCHED_CTRL);
+    if (cfg.glb.starter_qps !== value[0]) fail("cfg.glb.starter_qps");
+    if (cfg.glb.iter_budget !== value[6:4]) fail("cfg.glb.iter_budget");
+    if (cfg.glb.mcast_weight !== value[15:8]) fail("cfg.glb.mcast_weight");
+    value = reg_of(ADDR_PORT_UP_MIN);
+    if (cfg.glb.port_up_min !== value[15:0]) fail("cfg.glb.port_up_min");
+    for (int unsigned c = 0; c < 8; c++) begin
+      int unsigned base;
+      base  = CLASS_BASE + CLASS_STRIDE * c;
+      value = reg_of(base);
+      if (cfg.cls[c].lossless !== value[0]) fail($sformatf("cfg.cls[%0d].lossless", c));
+      if (cfg.cls[c].strict !== value[1]) fail($sformatf("cfg.cls[%0d].strict", c));
+      if (cfg.cls[c].level !== value[6:4]) fail($sformatf("cfg.cls[%0d].level", c));
+      value = reg_of(base + 'h04);
+      if (cfg.cls[c].quantum !== value[15:0]) fail($sformatf("cfg.cls[%0d].quantum", c));
+      value = reg_of(base + 'h08);
+      if (cfg.cls[c].alpha_exp !== value[3:0]) fail($sformatf("cfg.cls[%0d].alpha_exp", c));
+      if (cfg.cls[c].beta_exp !== value[7:4]) fail($sformatf("cfg.cls[%0d].beta_exp", c));
+      value = reg_of(base + 'h0C);
+      if (cfg.cls[c].ll_credits !== value[10:0]) fail($sformatf("cfg.cls[%0d].ll_credits", c));
+      value = reg_of(base + 'h10);
+      if (cfg.cls[c].oq_limit !== value[8:0]) fail($sformatf("cfg.cls[%0d].oq_limit", c));
+      value = reg_of(base + 'h14);
+      if (cfg.cls[c].tx_credits !== value[15:0]) fail($sformatf("cfg.cls[%0d].tx_credits", c));
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      int unsigned base;
+      base  = PORT_BASE + PORT_STRIDE * p;
+      value = reg_of(base);
+      if (cfg.port[p].enable !== value[0]) fail($sformatf("cfg.port[%0d].enable", p));
+      value = reg_of(base + 'h04);
+      if (cfg.port[p].rate_inc !== value[16:0]) fail($sformatf("cfg.port[%0d].rate_inc", p));
+      value = reg_of(base + 'h08);
+      if (cfg.port[p].class_map !== value[23:0]) fail($sformatf("cfg.port[%0d].class_map", p));
+    end
+  endfunction
+
+  // A value read while events arrive lies between the count before the
+  // transfer started and the count at its completion.
+  function automatic bit in_window(longint unsigned value, longint unsigned lower,
+                                   longint unsigned upper);
+    return ((value - lower) & COUNTER_MASK) <= ((upper - lower) & COUNTER_MASK);
+  endfunction
+
+  function automatic void check_completion(logic [31:0] addr_word);
+    reg_info_t              info;
+    logic            [31:0] expected;
+    longint unsigned        upper;
+    longint unsigned        value;
+    info = decode(addr_word);
+    if (pslverr !== (info.kind == REG_UNMAPPED)) begin
+      fail($sformatf("pslverr %0b at 0x%04h", pslverr, addr_word));
+    end
+    if (pwrite) begin
+      return;
+    end
+    expected = '0;
+    unique case (info.kind)
+      REG_UNMAPPED: expected = '0;
+      REG_RW: expected = reg_of(addr_word & 'hFFFC);
+      REG_CONSTANT: expected = info.reset;
+      REG_IRQ_STATUS: expected = 32'(prev_status);
+      REG_CONFIG_STATUS: expected = 32'(prev_overcommit);
+      REG_PORT_STATUS: begin
+        expected = {
+          30'b0, reg_of(PORT_BASE + PORT_STRIDE * info.port_number) [0], prev_up[info.port_number]
+        };
+      end
+      REG_COUNTER_LOW: begin
+        seen_counter_reads++;
+        upper = model_count(info);
+        if (upper != xfer_lower) seen_wide_reads++;
+        if (64'(prdata - 32'(xfer_lower)) > ((upper - xfer_lower) & COUNTER_MASK)) begin
+          fail($sformatf(
+               "counter 0x%04h low word 0x%08h outside [0x%012h, 0x%012h]",
+               addr_word,
+               prdata,
+               xfer_lower,
+               upper
+               ));
+        end
+        hold_lower = xfer_lower;
+        hold_upper = upper;
+        hold_low   = prdata;
+        return;
+      end
+      REG_COUNTER_HIGH: begin
+        value = {16'h0, prdata[15:0], hold_low};
+        if (prdata[31:16] != 0 || !in_window(value, hold_lower, hold_upper)) begin
+          fail($sformatf(
+               "counter 0x%04h high word 0x%08h, low word read gave 0x%08h in [0x%012h, 0x%012h]",
+               addr_word,
+               prdata,
+               hold_low,
+               hold_lower,
+               hold_upper
+               ));
+        end
+        return;
+      end
+      default: ;
+    endcase
+    if (prdata !== expected) begin
+      fail($sformatf("read 0x%04h returned 0x%08h, expected 0x%08h", addr_word, prdata, expected));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Monitor, at the falling edge, when every input and output of the cycle is settled
+
+  initial
+    forever begin
+      logic                       completing;
+      logic      [          31:0] addr_word;
+      logic      [IRQ_CAUSES-1:0] set;
+      logic      [IRQ_CAUSES-1:0] clear;
+      logic                       overcommit_now;
+      logic                       up_next;
+      logic                       restart;
+      logic      [          15:0] up_min;
+      reg_info_t                  info;
+
+      @(negedge clk);
+      completing = psel && penable && pready;
+      addr_word  = 32'(paddr) & 32'hFFFC;
+
+      // Nothing is checked before the first register reset has been applied
+      begin
+        // Transfer start
+        if (psel && csr_rst_n && !xfer_open) begin
+          xfer_open = 1'b1;
+          xfer_start = cycle;
+          info = decode(addr_word);
+          xfer_lower = (info.kind == REG_COUNTER_LOW) ? model_count(info) : 0;
+        end
+
+        // Events of this cycle
+        if (!csr_rst_n) begin
+          clear_counts();
+          xfer_lower = 0;
+        end else begin
+          count_events();
+        end
+
+        // Outputs of this cycle
+        if (monitor_on) begin
+          check_cfg();
+          if (cfg.port_up !== model_up) begin
+            fail($sformatf("port_up 0x%0h, expected 0x%0h", cfg.port_up, model_up));
+          end
+          if (irq !== model_irq) begin
+            fail($sformatf("irq %0b, expected %0b", irq, model_irq));
+          end
+          if (!csr_rst_n && pready) begin
+            fail("pready during register reset");
+          end
+          if (completing) begin
+            check_completion(addr_word);
+          end
+        end
+        if (completing) begin
+          longint unsigned length;
+          length = cycle - xfer_start + 1;
+          info   = decode(addr_word);
+          if (info.kind == REG_COUNTER_LOW && !pwrite) begin
+            if (length > longest_counter_low) longest_counter_low = length;
+          end else if (info.kind == REG_COUNTER_HIGH && !pwrite) begin
+            if (length > longest_counter_high) longest_counter_high = length;
+          end else if (length > longest_register) begin
+            longest_register = length;
+          end
+          xfer_open = 1'b0;
+        end
+
+        // Next cycle
+        prev_status     = model_status;
+        prev_overcommit = model_overcommit;
+        prev_up         = model_up;
+        if (!csr_rst_n) begin
+          model_status     = '0;
+          model_irq        = 1'b0;
+          model_overcommit = 1'b0;
+          model_up         = '0;
+          model_core_prev  = 1'b0;
+          foreach (model_down[p]) model_down[p] = 0;
+          model_reset();
+          hold_lower = 0;
+          hold_upper = 0;
+          hold_low   = 0;
+        end else begin
+          // Interrupts
+          overcommit_now = model_overcommit_now();
+          set            = held_causes();
+          set[2]         = overcommit_now && !model_overcommit;
+          clear          = '0;
+          if (completing && pwrite && addr_word == ADDR_IRQ_STATUS) begin
+            clear = IRQ_CAUSES'(pwdata & strobe_mask(pstrb));
+          end
+          if (|(set & clear & model_status)) seen_set_and_clear++;
+          if (set[2]) seen_config_error++;
+          if (!model_irq && |(model_status & reg_of(ADDR_IRQ_ENABLE) [IRQ_CAUSES-1:0])) begin
+            seen_irq_rise++;
+          end
+          model_irq        = |(model_status & reg_of(ADDR_IRQ_ENABLE) [IRQ_CAUSES-1:0]);
+          model_status     = (model_status & ~clear) | set;
+          model_overcommit = overcommit_now;
+
+          // Port state
+          up_min           = reg_of(ADDR_PORT_UP_MIN) [15:0];
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            logic enable;
+            enable  = reg_of(PORT_BASE + PORT_STRIDE * p) [0];
+            up_next = enable && core_rst_n && (model_up[p] || model_down[p] >= up_min);
+            restart = (model_up[p] && !up_next) || (!core_rst_n && model_core_prev);
+            if (up_next && !model_up[p]) seen_port_rise++;
+            model_up[p] = up_next;
+            if (restart) begin
+              model_down[p] = 1;
+            end else if (up_next) begin
+              model_down[p] = 0;
+            end else if (model_down[p] < 'hFFFF) begin
+              model_down[p]++;
+            end
+          end
+          model_core_prev = core_rst_n;
+
+          // Register write, seen by the units from the next cycle
+          if (completing && pwrite) begin
+            info = decode(addr_word);
+            if (info.kind == REG_RW) begin
+              logic [31:0] mask;
+              mask = info.mask & strobe_mask(pstrb);
+              model_reg[addr_word] = (model_reg[addr_word] & ~mask) | (pwdata & mask);
+            end
+          end
+        end
+      end
+
+      if (!csr_rst_n) begin
+        monitor_on = 1'b1;
+      end
+
+      // Events registered for the interrupt causes
+      if (csr_rst_n) begin
+        held_admission = ev_admission;
+        held_buffer    = ev_buffer;
+        held_oq        = ev_oq;
+        held_egress    = ev_egress;
+      end else begin
+        held_admission = '0;
+        held_buffer    = '0;
+        held_oq        = '0;
+        held_egress    = '0;
+      end
+    end
+
+  // ---------------------------------------------------------------------------
+  // Event driver
+
+  function automatic logic event_bit();
+    return event_storm || chance(rng_events, event_percent);
+  endfunction
+
+  function automatic class_t event_class();
+    return class_t'(next_random(rng_events));
+  endfunction
+
+  always begin
+    step();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (events_on) begin
+        ev_ingress[p] = '{
+            crc_err: event_bit(),
+            framing_err: event_bit(),
+            class_err: event_bit(),
+            disabled_drop: event_bit(),
+            nodest_drop: event_bit(),
+            nodest_class: event_class()
+        };
+        ev_admission[p] = '{
+            rx_cell: event_bit(),
+            rx_class: event_class(),
+            congestion_drop: event_bit(),
+            protocol_err: event_bit(),
+            quarantine_drop: event_bit(),
+            drop_class: event_class()
+        };
+        ev_buffer[p] = '{
+            ecc_corrected: event_bit(),
+            ecc_uncorrected: event_bit(),
+            ptr_corrected: event_bit(),
+            ptr_uncorrected: event_bit()
+        };
+        ev_oq[p] = '{
+            poison_drop: event_bit(),
+            poison_class: event_class(),
+            ecc_corrected: event_bit(),
+            ecc_uncorrected: event_bit()
+        };
+        ev_egress[p] = '{
+            tx_cell: event_bit(),
+            tx_class: event_class(),
+            poison_drop: event_bit(),
+            credit_err: event_bit()
+        };
+      end else begin
+        ev_ingress[p]   = '0;
+        ev_admission[p] = '0;
+        ev_buffer[p]    = '0;
+        ev_oq[p]        = '0;
+        ev_egress[p]    = '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // APB master with random idle cycles between transfers
+
+  int unsigned gap_percent_zero = 60;
+
+  task automatic apb(input bit write, input int unsigned addr, input logic [31:0] data,
+                     input logic [3:0] strobe, output logic [31:0] rdata, output logic error);
+    int unsigned gap;
+    gap = (pick(100) < gap_percent_zero) ? 0 : (pick(4) == 0) ? 3 + pick(8) : 1 + pick(2);
+    repeat (gap) step();
+    paddr   = APB_ADDR_W'(addr);
+    pwrite  = write;
+    pwdata  = write ? data : 32'(next_random(rng_main));
+    pstrb   = write ? strobe : 4'h0;
+    pprot   = 3'(pick(8));
+    psel    = 1'b1;
+    penable = 1'b0;
+    step();
+    penable = 1'b1;
+    forever begin
+      @(negedge clk);
+      if (pready) break;
+      step();
+    end
+    rdata = prdata;
+    error = pslverr;
+    step();
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic write_reg(int unsigned addr, logic [31:0] data, logic [3:0] strobe = 4'hF);
+    logic [31:0] rdata;
+    logic        error;
+    apb(1'b1, addr, data, strobe, rdata, error);
+  endtask
+
+  task automatic read_reg(int unsigned addr, output logic [31:0] rdata);
+    logic error;
+    apb(1'b0, addr, '0, '0, rdata, error);
+  endtask
+
+  task automatic read_counter(int unsigned addr);
+    logic [31:0] rdata;
+    read_reg(addr, rdata);
+    read_reg(addr + 4, rdata);
+  endtask
+
+  task automatic read_all_counters();
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      for (int unsigned c = 0; c < 8; c++) begin
+        for (int unsigned k = 0; k < 8; k++) begin
+          read_counter(class_counter_addr(p, c, k));
+        end
+      end
+      for (int unsigned k = 0; k < 8; k++) begin
+        read_counter(port_counter_addr(p, k));
+      end
+    end
+  endtask
+
+  function automatic int unsigned random_counter_addr();
+    int unsigned p;
+    p = pick(NUM_PORTS);
+    return (pick(4) == 0) ? port_counter_addr(p, pick(8)) : class_counter_addr(p, pick(8), pick(8));
+  endfunction
+
+  task automatic reset_all();
+    csr_rst_n  = 1'b0;
+    core_rst_n = 1'b0;
+    repeat (4) step();
+    csr_rst_n  = 1'b1;
+    core_rst_n = 1'b1;
+    step();
+  endtask
+
+  task automatic quiet();
+    events_on   = 1'b0;
+    event_storm = 1'b0;
+    repeat (QUIET_CYCLES) step();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+
+  task automatic test_regs();
+    int unsigned list[$];
+    logic [31:0] rdata;
+    int unsigned addr;
+    reset_all();
+
+    // Reset values and the whole map
+    for (addr = 0; addr < 'h10000; addr += 4) begin
+      read_reg(addr, rdata);
+    end
+
+    // Random writes with strobes, read back
+    rw_addresses(list);
+    repeat (4000) begin
+      unique case (pick(
+          10
+      ))
+        0: addr = pick('h4000) & 'hFFFC;
+        1: addr = 'h4000 + (pick('hC000) & 'hFFFC);
+        2: addr = ADDR_IRQ_STATUS;
+        default: addr = list[pick(list.size())];
+      endcase
+      write_reg(addr, 32'(next_random(rng_main)), 4'(pick(16)));
+      if (pick(2) == 0) read_reg(addr, rdata);
+    end
+
+    // Writes to every unmapped, reserved and read-only word of the register pages
+    for (addr = 0; addr < 'h4000; addr += 4) begin
+      reg_info_t info;
+      info = decode(addr);
+      if (info.kind != REG_RW && info.kind != REG_IRQ_STATUS) begin
+        write_reg(addr, 32'hFFFF_FFFF, 4'hF);
+      end
+    end
+    for (addr = 0; addr < 'h1000; addr += 4) begin
+      read_reg(addr, rdata);
+    end
+  endtask
+
+  task automatic test_port_up();
+    logic [31:0] rdata;
+    int unsigned up_min;
+    int unsigned p;
+    reset_all();
+    up_min = 8 + pick(24);
+    write_reg(ADDR_PORT_UP_MIN, up_min);
+    repeat (1500) begin
+      p = pick(NUM_PORTS);
+      unique case (pick(
+          12
+      ))
+        0, 1, 2: write_reg(PORT_BASE + PORT_STRIDE * p, pick(2));
+        3: begin
+          up_min = (pick(4) == 0) ? pick(3) : 4 + pick(40);
+          write_reg(ADDR_PORT_UP_MIN, up_min);
+        end
+        4: begin
+          core_rst_n = 1'b0;
+          repeat (1 + pick(2 * up_min + 2)) step();
+          core_rst_n = 1'b1;
+        end
+        5: begin
+          // Re-enable before the minimum has passed
+          write_reg(PORT_BASE + PORT_STRIDE * p, 0);
+          if (up_min > 0) repeat (pick(up_min)) step();
+          write_reg(PORT_BASE + PORT_STRIDE * p, 1);
+          seen_early_enable++;
+        end
+        6: read_reg(PORT_BASE + PORT_STRIDE * p + 'h0C, rdata);
+        7: begin
+          // Core reset while ports are enabled and up
+          for (int q = 0; q < NUM_PORTS; q++) write_reg(PORT_BASE + PORT_STRIDE * q, 1);
+          repeat (up_min + 4) step();
+          core_rst_n = 1'b0;
+          repeat (1 + pick(up_min + 2)) step();
+          core_rst_n = 1'b1;
+          read_reg(PORT_BASE + PORT_STRIDE * p + 'h0C, rdata);
+        end
+        default: repeat (pick(2 * up_min + 2)) step();
+      endcase
+    end
+  endtask
+
+  task automatic test_irq();
+    logic [31:0] rdata;
+    reset_all();
+    events_on     = 1'b1;
+    event_percent = 1;
+    repeat (3000) begin
+      unique case (pick(
+          10
+      ))
+        0, 1: write_reg(ADDR_IRQ_ENABLE, pick(32));
+        2, 3: write_reg(ADDR_IRQ_STATUS, pick(32), 4'(pick(16)));
+        4, 5: read_reg(ADDR_IRQ_STATUS, rdata);
+        6: begin
+          // Lossless reserves above the buffer, then back
+          int unsigned c;
+          c = pick(8);
+          write_reg(CLASS_BASE + CLASS_STRIDE * c, 32'(pick(2)));
+          write_reg(CLASS_BASE + CLASS_STRIDE * c + 'h0C, 32'(pick(2048)));
+          read_reg(ADDR_CONFIG_STATUS, rdata);
+        end
+        7: write_reg(ADDR_CLASS_ENABLE, pick(256));
+        8: begin
+          // Causes firing in the cycles they are cleared
+          event_percent = 40;
+          repeat (8) write_reg(ADDR_IRQ_STATUS, 32'h1F);
+          event_percent = 1;
+        end
+        default: repeat (pick(20)) step();
+      endcase
+    end
+
+    // Reserves exactly at the limit and one above it
+    write_reg(ADDR_CLASS_ENABLE, 32'hFF);
+    for (int unsigned c = 0; c < 8; c++) begin
+      write_reg(CLASS_BASE + CLASS_STRIDE * c, 32'(c < 2));
+    end
+    repeat (20) begin
+      int unsigned first;
+      first = pick(RESERVE_LIMIT + 1);
+      write_reg(CLASS_BASE + 'h0C, first);
+      write_reg(CLASS_BASE + CLASS_STRIDE + 'h0C, RESERVE_LIMIT - first);
+      read_reg(ADDR_CONFIG_STATUS, rdata);
+      write_reg(CLASS_BASE + CLASS_STRIDE + 'h0C, RESERVE_LIMIT - first + 1);
+      read_reg(ADDR_CONFIG_STATUS, rdata);
+      read_reg(ADDR_IRQ_STATUS, rdata);
+      write_reg(ADDR_IRQ_STATUS, 32'h1F);
+    end
+    events_on = 1'b0;
+  endtask
+
+  // Start counters near the carry into the high word and near the wrap.
+  // Events must be quiet, so every count is in the RAM and the accumulators
+  // are empty. The write waits until the word is outside the pipeline.
+  task automatic preload_counters(int unsigned words);
+    repeat (words) begin
+      int unsigned                      group;
+      int unsigned                      p;
+      int unsigned                      index;
+      logic        [8*COUNTER_BITS-1:0] word;
+      group = pick(NUM_CLASSES + 1);
+      p     = pick(NUM_PORTS);
+      index = group * NUM_PORTS + p;
+      for (int k = 0; k < 8; k++) begin
+        longint unsigned value;
+        unique case (pick(
+            3
+        ))
+          0: value = 64'h0000_FFFF_FF00 + 64'(pick(256));
+          1: value = 64'hFFFF_FFFF_FF00 + 64'(pick(256));
+          default: value = next_random(rng_main) & COUNTER_MASK;
+        endcase
+        // Counters with no source read zero
+        if (group < NUM_CLASSES && (k == 5 || k == 7)) value = 0;
+        word[COUNTER_BITS*k+:COUNTER_BITS] = COUNTER_BITS'(value);
+        if (group < NUM_CLASSES) class_count[p][group][k] = value;
+        else port_count[p][k] = value;
+      end
+      while ((dut.u_counters.flush_valid && 32'(dut.u_counters.flush_index) == index) ||
+             (dut.u_counters.add_valid && 32'(dut.u_counters.add_index) == index) ||
+             (dut.u_counters.write_valid && 32'(dut.u_counters.write_index) == index) ||
+             !dut.u_counters.word_ready[index]) begin
+        step();
+      end
+      `MCQ_CSR_TB_RAM[index] = word;
+      step();
+    end
+  endtask
+
+  task automatic test_counters();
+    int unsigned rates[3] = '{90, 50, 10};
+    logic [31:0] rdata;
+    int unsigned addr_a;
+    int unsigned addr_b;
+    reset_all();
+    events_on = 1'b1;
+
+    // Every event every cycle, reads back to back
+    event_storm = 1'b1;
+    gap_percent_zero = 100;
+    repeat (300) read_counter(random_counter_addr());
+    gap_percent_zero = 60;
+
+    // Core reset does not stop counting
+    core_rst_n = 1'b0;
+    repeat (300) read_counter(random_counter_addr());
+    core_rst_n  = 1'b1;
+
+    // Random rates
+    event_storm = 1'b0;
+    foreach (rates[i]) begin
+      event_percent = rates[i];
+      repeat (300) read_counter(random_counter_addr());
+    end
+
+    // Drained, every counter exact
+    quiet();
+    read_all_counters();
+
+    // Carries into the high word and wraps
+    preload_counters(NUM_PORTS * 2);
+    events_on   = 1'b1;
+    event_storm = 1'b1;
+    repeat (WORDS + 300) step();
+    repeat (200) read_counter(random_counter_addr());
+    quiet();
+    read_all_counters();
+
+    // The holding register belongs to the last low-word read
+    events_on   = 1'b1;
+    event_storm = 1'b1;
+    repeat (100) begin
+      addr_a = random_counter_addr();
+      addr_b = random_counter_addr();
+      read_reg(addr_a, rdata);
+      repeat (pick(50)) step();
+      read_reg(addr_b, rdata);
+      read_reg(addr_a + 4, rdata);
+      read_reg(ADDR_ID, rdata);
+      read_reg(random_counter_addr() + 4, rdata);
+    end
+    quiet();
+    read_all_counters();
+  endtask
+
+  task automatic test_reset();
+    logic [31:0] rdata;
+    int unsigned list[$];
+    rw_addresses(list);
+    reset_all();
+    repeat (300) write_reg(list[pick(list.size())], 32'(next_random(rng_main)));
+    write_reg(ADDR_IRQ_ENABLE, 32'h1F);
+    events_on     = 1'b1;
+    event_percent = 30;
+
+    // Core reset alone in mid-traffic, with an access in its first free cycle
+    repeat (20) begin
+      repeat (pick(200)) step();
+      core_rst_n = 1'b0;
+      repeat (1 + pick(
+          100
+      )) begin
+        if (pick(2) == 0) read_counter(random_counter_addr());
+        else step();
+      end
+      core_rst_n = 1'b1;
+      gap_percent_zero = 100;
+      read_reg(list[pick(list.size())], rdata);
+      read_counter(random_counter_addr());
+      gap_percent_zero = 60;
+    end
+
+    // Register reset alone with a transfer outstanding
+    repeat (60) begin
+      int unsigned addr;
+      int unsigned delay;
+      int unsigned length;
+      unique case (pick(
+          3
+      ))
+        0: addr = list[pick(list.size())];
+        1: addr = random_counter_addr();
+        default: addr = ADDR_IRQ_STATUS;
+      endcase
+      delay  = pick(6);
+      length = 1 + pick(20);
+      fork
+        begin
+          if (pick(2) == 0) write_reg(addr, 32'(next_random(rng_main)));
+          else read_reg(addr, rdata);
+        end
+        begin
+          repeat (delay) step();
+          if (psel) seen_pending_reset++;
+          csr_rst_n = 1'b0;
+          repeat (length) step();
+          csr_rst_n = 1'b1;
+        end
+      join
+      repeat (pick(4)) step();
+    end
+
+    // Access in the first cycle after register reset
+    repeat (20) begin
+      csr_rst_n = 1'b0;
+      repeat (1 + pick(10)) step();
+      fork
+        begin
+          csr_rst_n = 1'b1;
+        end
+        begin
+          gap_percent_zero = 100;
+          if (pick(2) == 0) read_counter(random_counter_addr());
+          else write_reg(list[pick(list.size())], 32'(next_random(rng_main)));
+          gap_percent_zero = 60;
+        end
+      join
+    end
+
+    // Everything back at reset values
+    csr_rst_n = 1'b0;
+    repeat (3) step();
+    csr_rst_n = 1'b1;
+    quiet();
+    for (int unsigned addr = 0; addr < 'h1000; addr += 4) begin
+      read_reg(addr, rdata);
+    end
+    read_all_counters();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main program
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    if (!$value$plusargs("seed=%s", seed_name)) seed_name = "csr_default";
+    if (!$value$plusargs("name=%s", run_name)) run_name = {"csr_", test_name};
+    rng_main             = seed_from_name(seed_name);
+    rng_events           = seed_from_name({seed_name, "_events"});
+
+    errors               = 0;
+    seen_port_rise       = 0;
+    seen_early_enable    = 0;
+    seen_irq_rise        = 0;
+    seen_config_error    = 0;
+    seen_set_and_clear   = 0;
+    seen_counter_reads   = 0;
+    seen_wide_reads      = 0;
+    seen_pending_reset   = 0;
+    longest_register     = 0;
+    longest_counter_low  = 0;
+    longest_counter_high = 0;
+    xfer_start           = 0;
+    hold_lower           = 0;
+    hold_upper           = 0;
+    hold_low             = 0;
+    monitor_on           = 1'b0;
+    xfer_open            = 1'b0;
+    events_on            = 1'b0;
+    event_storm          = 1'b0;
+    event_percent        = 0;
+    psel                 = 1'b0;
+    penable              = 1'b0;
+    pwrite               = 1'b0;
+    paddr                = '0;
+    pwdata               = '0;
+    pstrb                = '0;
+    pprot                = '0;
+    csr_rst_n            = 1'b0;
+    core_rst_n           = 1'b0;
+    model_reset();
+    clear_counts();
+
+    if (test_name == "regs" || test_name == "all") test_regs();
+    if (test_name == "port_up" || test_name == "all") test_port_up();
+    if (test_name == "irq" || test_name == "all") test_irq();
+    if (test_name == "counters" || test_name == "all") test_counters();
+    if (test_name == "reset" || test_name == "all") test_reset();
+    repeat (10) step();
+
+    // The stimulus must have reached what the test is about
+    if (test_name == "port_up" || test_name == "all") begin
+      if (seen_port_rise == 0 || seen_early_enable == 0) fail("port_up stimulus too weak");
+    end
+    if (test_name == "irq" || test_name == "all") begin
+      if (seen_irq_rise == 0 || seen_config_error == 0 || seen_set_and_clear == 0) begin
+        fail("interrupt stimulus too weak");
+      end
+    end
+    if (test_name == "counters" || test_name == "all") begin
+      if (seen_counter_reads == 0 || seen_wide_reads == 0) fail("counter stimulus too weak");
+    end
+    if (test_name == "reset" || test_name == "all") begin
+      if (seen_pending_reset == 0) fail("reset stimulus too weak");
+    end
+    $display(
+        "%s: %0d cycles, %0d port rises, %0d early enables, %0d irq rises, %0d config errors, %0d set-and-clear, %0d counter reads (%0d during events), %0d resets with a transfer pending",
+        run_name, cycle, seen_port_rise, seen_early_enable, seen_irq_rise, seen_config_error,
+        seen_set_and_clear, seen_counter_reads, seen_wide_reads, seen_pending_reset);
+
+    $display(
+        "%s: longest transfer, first psel cycle to completion: %0d cycles for a register, %0d for a counter low word, %0d for a counter high word",
+        run_name, longest_register, longest_counter_low, longest_counter_high);
+
+    if (test_name != "regs" && test_name != "port_up" && test_name != "irq" &&
+        test_name != "counters" && test_name != "reset" && test_name != "all") begin
+      fail($sformatf("unknown test %s", test_name));
+    end
+    if (errors != 0) begin
+      $display("FAIL %s: %0d errors", run_name, errors);
+      $fatal(1);
+    end
+    $display("PASS %s", run_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,84 @@
+// Assertions for mcq_csr: APB handshake, interrupt state and port_up
+module mcq_csr_chk
+  import mcq_pkg::*;
+(
+    input logic clk,
+    input logic core_rst_n,
+    input logic csr_rst_n,
+
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic                  psel,
+    input logic                  penable,
+    input logic                  pwrite,
+    input logic [APB_DATA_W-1:0] pwdata,
+    input logic [           3:0] pstrb,
+    input logic                  pready,
+    input logic                  pslverr,
+
+    input logic [4:0] irq_status,
+    input logic [4:0] irq_clear,
+    input logic [4:0] irq_enable,
+    input logic       irq,
+
+    input port_cfg_t  [NUM_PORTS-1:0] port,
+    input port_mask_t                 port_up
+);
+
+  // Slave side
+  ready_only_in_access :
+  assert property (@(posedge clk) pready |-> psel && penable)
+  else $error("mcq_csr: pready outside an access phase");
+
+  error_only_with_ready :
+  assert property (@(posedge clk) pslverr |-> pready)
+  else $error("mcq_csr: pslverr without pready");
+
+  no_completion_in_reset :
+  assert property (@(posedge clk) !csr_rst_n |-> !pready)
+  else $error("mcq_csr: transfer completed during register reset");
+
+  // Master side, which the slave relies on
+  enable_only_when_selected :
+  assert property (@(posedge clk) disable iff (!csr_rst_n) penable |-> psel)
+  else $error("mcq_csr: penable without psel");
+
+  access_follows_setup :
+  assert property (@(posedge clk) disable iff (!csr_rst_n) psel && !penable |=> psel && penable)
+  else $error("mcq_csr: setup phase not followed by access phase");
+
+  transfer_held_until_ready :
+  assert property (@(posedge clk) disable iff (!csr_rst_n)
+      psel && penable && !pready |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ))
+  else $error("mcq_csr: transfer changed before pready");
+
+  // Interrupts
+  for (genvar i = 0; i < 5; i++) begin : g_irq
+    cause_held_until_cleared :
+    assert property (@(posedge clk) disable iff (!csr_rst_n)
+        irq_status[i] && !irq_clear[i] |=> irq_status[i])
+    else $error("mcq_csr: interrupt cause %0d fell without a clear", i);
+  end
+
+  irq_follows_status :
+  assert property (@(posedge clk) disable iff (!csr_rst_n) csr_rst_n |=> irq == $past(
+      |(irq_status & irq_enable)
+  ))
+  else $error("mcq_csr: irq does not follow IRQ_STATUS and IRQ_ENABLE");
+
+  // Port state
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    up_only_when_enabled_and_running :
+    assert property (@(posedge clk) disable iff (!csr_rst_n)
+        !port[p].enable || !core_rst_n |=> !port_up[p])
+    else $error("mcq_csr: port_up of port %0d high while disabled or in core reset", p);
+  end
+
+endmodule
