@@ -301,7 +301,8 @@ While ``port_up`` is low:
 
 * every cell that starts on the receive side is dropped and counted in
   ``DISABLED_DROPS``, and no credit is owed for it,
-* no credit is returned on ``rx_credit_*`` and no cell is sent on ``tx_*``,
+* no credit is returned on ``rx_credit_*`` and no cell starts on ``tx_*``
+  (a cell whose first beat has left completes its four beats),
 * ``tx_credit_*`` is ignored,
 * the upstream sender must set its credit counts for the port to zero, and
   the downstream receiver must discard what it holds from the port and return
@@ -344,8 +345,9 @@ Resets
 
 ``rst_n`` alone empties every queue and resets the scheduler, the pointers and
 all credit state. Registers and counters keep their values. While it is
-asserted, and for ``PORT_UP_MIN`` cycles after it ends, every ``port_up`` is
-low. Beats received while the core is in reset are ignored and not counted.
+asserted every ``port_up`` is low, and an enabled port raises it when the
+reset has ended and ``port_up`` has been low for ``PORT_UP_MIN`` cycles in
+all, counting the time in reset. Beats received while the core is in reset are ignored and not counted.
 After reset each enabled port raises ``port_up`` and advertises its credits
 again, as above.
 
@@ -476,7 +478,8 @@ Global registers
      - interrupt enables
 
 ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and
-``IRQ_ENABLE``. The causes are bit 0 ``PROTOCOL_ERROR`` (a lossless overrun
+``IRQ_ENABLE``. A cause that fires in the same cycle as its clear stays
+set. The causes are bit 0 ``PROTOCOL_ERROR`` (a lossless overrun
 on any port), bit 1 ``TX_CREDIT_ERROR``, bit 2 ``CONFIG_ERROR`` (set when
 ``RESERVE_OVERCOMMIT`` becomes one), bit 3 ``ECC_UNCORRECTABLE`` and bit 4
 ``ECC_CORRECTED``. Addresses 0x0040 to 0x00FF are reserved for the error logs.
@@ -567,7 +570,10 @@ Counters are 48 bits wide, read only and wrap. Each takes eight bytes: the
 low word at +0 and bits [47:32] in [15:0] of the word at +4. A read of a low
 word returns bits [31:0] and copies bits [47:32] into a holding register,
 which a read of any high word returns, so software reads the low word first.
-No event is lost or counted twice, at any rate.
+The holding register reads zero after ``preset_n`` until a low word is read.
+A counter read includes every event counted before the transfer started.
+Writes to counter addresses are ignored without error. No event is lost or
+counted twice, at any rate.
 
 Counter ``k`` of port ``p`` and class ``c`` is at 0x4000 + 8 × (64 × ``p`` +
 8 × ``c`` + ``k``).
