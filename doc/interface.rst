@@ -197,7 +197,12 @@ discards beats after an error until the next start of cell.
      - beat 3 with ``rx_eop``
      - cell complete, go to IDLE
 
-Every framing error increments ``FRAMING_ERRORS`` of the port by one.
+Every beat that causes a framing error increments ``FRAMING_ERRORS`` of the
+port by one. A beat with both ``rx_sop`` and ``rx_eop`` inside a cell counts
+once, although it ends the cell in progress and is itself a one-beat cell.
+Both cells owe their credit. Beats reach the internal cell stream two cycles
+after the pins, and ``port_up`` and the port's registers are sampled in the
+cycle the beat is on the pins.
 
 Errors and drops
 ----------------
