@@ -1,0 +1,925 @@
+// Matching engine bench. Snapshots go in on every even phase and each issued
+// matching is checked two ways: against rules that need no model (valid,
+// maximal, timing, holds, level guarantees of iteration 1), and against the
+// cycle model in match_model.cpp (exact matches, holds and multicast signals).
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <string>
+#include <type_traits>
+#include <vector>
+
+#include "Vmcq_match_engine_tb.h"
+#include "match_model.h"
+#include "verilated.h"
+
+using match::Claims;
+using match::EngineModel;
+using match::Issue;
+using match::IssueEntry;
+using match::Matching;
+using match::Snapshot;
+
+namespace {
+
+// Bit access on Verilator ports of any width
+template <typename T, typename std::enable_if<std::is_integral<T>::value, int>::type = 0>
+uint32_t get_bits(const T& value, int lsb, int width) {
+    return static_cast<uint32_t>((static_cast<uint64_t>(value) >> lsb) & ((1ull << width) - 1));
+}
+
+template <std::size_t W>
+uint32_t get_bits(const VlWide<W>& value, int lsb, int width) {
+    uint32_t result = 0;
+    for (int b = 0; b < width; b++) {
+        const int bit = lsb + b;
+        result |= ((value[bit >> 5] >> (bit & 31)) & 1u) << b;
+    }
+    return result;
+}
+
+template <typename T, typename std::enable_if<std::is_integral<T>::value, int>::type = 0>
+void set_bits(T& value, int lsb, int width, uint32_t data) {
+    const uint64_t mask = ((1ull << width) - 1) << lsb;
+    value = static_cast<T>((static_cast<uint64_t>(value) & ~mask) | ((static_cast<uint64_t>(data) << lsb) & mask));
+}
+
+template <std::size_t W>
+void set_bits(VlWide<W>& value, int lsb, int width, uint32_t data) {
+    for (int b = 0; b < width; b++) {
+        const int bit = lsb + b;
+        if ((data >> b) & 1u) {
+            value[bit >> 5] |= 1u << (bit & 31);
+        } else {
+            value[bit >> 5] &= ~(1u << (bit & 31));
+        }
+    }
+}
+
+// Fills the low width bits with next() words, or with zeros when next is null
+template <typename T, typename std::enable_if<std::is_integral<T>::value, int>::type = 0>
+void fill(T& value, int width, uint64_t (*next)()) {
+    const uint64_t mask = width >= 64 ? ~0ull : ((1ull << width) - 1);
+    value = static_cast<T>((next ? next() : 0) & mask);
+}
+
+template <std::size_t W>
+void fill(VlWide<W>& value, int width, uint64_t (*next)()) {
+    for (std::size_t w = 0; w < W; w++) {
+        const int low = static_cast<int>(w) * 32;
+        uint32_t word = next ? static_cast<uint32_t>(next()) : 0u;
+        if (width <= low) {
+            word = 0;
+        } else if (width - low < 32) {
+            word &= (1u << (width - low)) - 1;
+        }
+        value[w] = word;
+    }
+}
+
+// xoshiro256** seeded from a readable name
+class Rng {
+public:
+    explicit Rng(const std::string& name) {
+        uint64_t h = 0xcbf29ce484222325ull;
+        for (unsigned char c : name) {
+            h ^= c;
+            h *= 0x100000001b3ull;
+        }
+        for (auto& word : state_) {
+            h += 0x9e3779b97f4a7c15ull;
+            uint64_t z = h;
+            z = (z ^ (z >> 30)) * 0xbf58476d1ce4e5b9ull;
+            z = (z ^ (z >> 27)) * 0x94d049bb133111ebull;
+            word = z ^ (z >> 31);
+        }
+    }
+    uint64_t next() {
+        const uint64_t result = rotl(state_[1] * 5, 7) * 9;
+        const uint64_t t = state_[1] << 17;
+        state_[2] ^= state_[0];
+        state_[3] ^= state_[1];
+        state_[1] ^= state_[2];
+        state_[0] ^= state_[3];
+        state_[2] ^= t;
+        state_[3] = rotl(state_[3], 45);
+        return result;
+    }
+    int below(int n) { return n > 0 ? static_cast<int>(((next() >> 32) * static_cast<uint64_t>(n)) >> 32) : 0; }
+    int range(int lo, int hi) { return lo + below(hi - lo + 1); }
+    bool chance(double p) { return static_cast<double>(next() >> 11) * (1.0 / 9007199254740992.0) < p; }
+
+private:
+    static uint64_t rotl(uint64_t x, int k) { return (x << k) | (x >> (64 - k)); }
+    uint64_t state_[4];
+};
+
+Rng* g_junk_rng = nullptr;
+uint64_t junk_word() { return g_junk_rng->next(); }
+
+enum class Pattern { Random, Full, Diagonal, Row, Column, PermutationNoise, Single, Empty, Count };
+
+const char* pattern_name(Pattern p) {
+    switch (p) {
+        case Pattern::Random: return "random";
+        case Pattern::Full: return "full";
+        case Pattern::Diagonal: return "diagonal";
+        case Pattern::Row: return "row";
+        case Pattern::Column: return "column";
+        case Pattern::PermutationNoise: return "permutation";
+        case Pattern::Single: return "single";
+        case Pattern::Empty: return "empty";
+        default: return "?";
+    }
+}
+
+struct Options {
+    std::string test = "random";
+    std::string seed = "osprey";
+    long matchings = 2000;
+    long max_errors = 20;
+    bool exact = true;  // compare with the cycle model as well as the rules
+};
+
+// Counts of matched unicast pairs by the step that made them
+struct StepStats {
+    long matchings = 0;
+    long requests = 0;
+    std::vector<long> by_step = std::vector<long>(match::kStepCompletion + 1, 0);
+    long pairs() const {
+        long t = 0;
+        for (long v : by_step) t += v;
+        return t;
+    }
+};
+
+class Bench {
+public:
+    Bench(const Options& options, int argc, char** argv)
+        : opt_(options), rng_(options.seed), junk_(options.seed + "-junk") {
+        context_ = std::make_unique<VerilatedContext>();
+        context_->commandArgs(argc, argv);
+        // A failed assertion is reported as a test failure, not an abort
+        context_->fatalOnError(false);
+        top_ = std::make_unique<Vmcq_match_engine_tb>(context_.get());
+        g_junk_rng = &junk_;
+        top_->clk = 0;
+        top_->rst_n = 0;
+        top_->eval();
+        n_ = top_->ports;
+        port_w_ = 0;
+        while ((1 << port_w_) < n_) port_w_++;
+        model_ = std::make_unique<EngineModel>(n_);
+        records_.assign(match::kSlots, SlotRecord{});
+        for (auto& r : class_level_) r = 0;
+    }
+
+    int run();
+
+private:
+    struct SlotRecord {
+        std::vector<uint8_t> hold_and;
+        std::vector<uint8_t> hold_prev;
+        std::vector<uint8_t> hold_late;  // hold at offsets after completion, OR over cycles
+        bool have_prev = false;
+    };
+
+    Options opt_;
+    Rng rng_;
+    Rng junk_;
+    std::unique_ptr<VerilatedContext> context_;
+    std::unique_ptr<Vmcq_match_engine_tb> top_;
+    std::unique_ptr<EngineModel> model_;
+    int n_ = 0;
+    int port_w_ = 0;
+    long cycle_ = 0;       // cycles since the end of reset
+    long total_cycles_ = 0;
+    long errors_ = 0;
+    long issued_ = 0;
+    long taken_ = 0;
+    std::vector<SlotRecord> records_;
+    long last_issue_cycle_ = -10;
+    bool last_issue_plane_ = false;
+    std::vector<StepStats> stats_ = std::vector<StepStats>(match::kIterMax + 1);
+    std::vector<long> pattern_count_ = std::vector<long>(static_cast<int>(Pattern::Count), 0);
+    int class_level_[8];
+
+    // Stimulus state
+    bool mcast_on_ = false;
+    bool junk_on_ = false;
+    double bubble_ = 0.0;
+    int fixed_budget_ = -1;
+    int same_input_ = -1;
+    int same_output_ = -1;
+    int same_variant_ = 0;
+    long same_checked_ = 0;
+    long dominant_checked_ = 0;
+    long reset_countdown_ = -1;
+    long resets_ = 0;
+    long taken_after_reset_ = 0;
+    bool just_reset_ = false;
+
+    void error(const std::string& what) {
+        if (errors_ < opt_.max_errors) std::printf("ERROR cycle %ld: %s\n", cycle_, what.c_str());
+        errors_++;
+    }
+
+    void reset(int cycles);
+    void check_assertions();
+    void tick(bool take, const Snapshot& snap, int budget_raw);
+    Snapshot make_snapshot();
+    Claims make_early();
+    Claims make_late(const Matching& m);
+    void drive_claims(bool late, const Claims& claims);
+    void compare_holds();
+    void compare_mcast();
+    void compare_issue();
+    void check_rules(const Matching& m, const Issue& got);
+    Issue read_issue() const;
+    void run_stream(long matchings);
+    void report() const;
+};
+
+void Bench::reset(int cycles) {
+    top_->rst_n = 0;
+    for (int c = 0; c < cycles; c++) {
+        // Inputs during reset are noise and must not be taken
+        top_->snap_valid = 1;
+        fill(top_->req, n_ * n_, junk_word);
+        top_->clk = 0;
+        context_->timeInc(1);
+        top_->eval();
+        top_->clk = 1;
+        context_->timeInc(1);
+        top_->eval();
+        total_cycles_++;
+    }
+    top_->rst_n = 1;
+    resets_++;
+    just_reset_ = true;
+    model_->reset();
+    records_.assign(match::kSlots, SlotRecord{});
+    cycle_ = 0;
+    last_issue_cycle_ = -10;
+}
+
+Snapshot Bench::make_snapshot() {
+    Snapshot s(n_);
+    const Pattern pattern = static_cast<Pattern>(rng_.below(static_cast<int>(Pattern::Count)));
+    pattern_count_[static_cast<int>(pattern)]++;
+    const double densities[] = {0.03, 0.1, 0.25, 0.5, 0.8, 0.95};
+    const double p = densities[rng_.below(6)];
+    auto set = [&](int i, int j) { s.req[i * n_ + j] = 1; };
+    switch (pattern) {
+        case Pattern::Random:
+            for (int x = 0; x < n_ * n_; x++) s.req[x] = rng_.chance(p);
+            break;
+        case Pattern::Full:
+            for (int x = 0; x < n_ * n_; x++) s.req[x] = 1;
+            break;
+        case Pattern::Diagonal: {
+            const int count = rng_.range(1, 3);
+            for (int d = 0; d < count; d++) {
+                const int k = rng_.below(n_);
+                for (int i = 0; i < n_; i++) set(i, (i + k) % n_);
+            }
+            break;
+        }
+        case Pattern::Row: {
+            const int r = rng_.below(n_);
+            for (int j = 0; j < n_; j++) set(r, j);
+            break;
+        }
+        case Pattern::Column: {
+            const int c = rng_.below(n_);
+            for (int i = 0; i < n_; i++) set(i, c);
+            break;
+        }
+        case Pattern::PermutationNoise: {
+            std::vector<int> perm(n_);
+            for (int i = 0; i < n_; i++) perm[i] = i;
+            for (int i = n_ - 1; i > 0; i--) std::swap(perm[i], perm[rng_.below(i + 1)]);
+            for (int i = 0; i < n_; i++) set(i, perm[i]);
+            for (int x = 0; x < n_ * n_; x++) {
+                if (rng_.chance(0.05)) s.req[x] = 1;
+            }
+            break;
+        }
+        case Pattern::Single:
+            set(rng_.below(n_), rng_.below(n_));
+            break;
+        default:
+            break;
+    }
+
+    // Classes and levels
+    const int level_mode = rng_.below(4);
+    for (int x = 0; x < n_ * n_; x++) {
+        s.cls[x] = static_cast<uint8_t>(rng_.below(8));
+        switch (level_mode) {
+            case 0: s.lvl[x] = static_cast<uint8_t>(rng_.below(8)); break;
+            case 1: s.lvl[x] = static_cast<uint8_t>(rng_.below(2)); break;
+            case 2: s.lvl[x] = 3; break;
+            default: s.lvl[x] = static_cast<uint8_t>(class_level_[s.cls[x]]); break;
+        }
+    }
+
+    // Directed stream: one VOQ requested in every matching
+    if (same_input_ >= 0) {
+        const int a = same_input_;
+        const int b = same_output_;
+        if (same_variant_ == 0) {
+            // Nothing else in the row or column, so maximality alone forces it
+            for (int k = 0; k < n_; k++) {
+                s.req[a * n_ + k] = 0;
+                s.req[k * n_ + b] = 0;
+            }
+        } else {
+            // Competitors in the row and column, all at lower levels
+            for (int k = 0; k < n_; k++) {
+                if (s.lvl[a * n_ + k] > 6) s.lvl[a * n_ + k] = 6;
+                if (s.lvl[k * n_ + b] > 6) s.lvl[k * n_ + b] = 6;
+            }
+        }
+        s.req[a * n_ + b] = 1;
+        s.lvl[a * n_ + b] = same_variant_ == 0 ? s.lvl[a * n_ + b] : 7;
+    }
+    return s;
+}
+
+// Multicast stand-in: a few busy inputs, each claiming some outputs
+Claims Bench::make_early() {
+    Claims c(n_);
+    if (!rng_.chance(0.5)) return c;
+    const int busy = rng_.range(1, std::max(1, n_ / 4));
+    std::vector<int> inputs;
+    for (int k = 0; k < busy; k++) {
+        const int i = rng_.below(n_);
+        if (c.in_class[i] >= 0) continue;
+        c.in_class[i] = rng_.below(8);
+        inputs.push_back(i);
+    }
+    for (int j = 0; j < n_; j++) {
+        if (rng_.chance(0.25)) {
+            const int i = inputs[rng_.below(static_cast<int>(inputs.size()))];
+            c.out_src[j] = i;
+            c.out_class[j] = c.in_class[i];
+        }
+    }
+    // An input is busy only while it has a claim
+    for (int i : inputs) {
+        bool has = false;
+        for (int j = 0; j < n_; j++) has = has || c.out_src[j] == i;
+        if (!has) c.in_class[i] = -1;
+    }
+    return c;
+}
+
+// Late fill from the engine's free masks: free outputs taken by free inputs or
+// by inputs already serving a multicast cell in this matching
+Claims Bench::make_late(const Matching& m) {
+    Claims c(n_);
+    if (!rng_.chance(0.6)) return c;
+    std::vector<int> sources;
+    for (int i = 0; i < n_; i++) {
+        const bool free_in = get_bits(top_->late_in_free, i, 1) != 0;
+        if (free_in || m.early.in_class[i] >= 0) sources.push_back(i);
+    }
+    if (sources.empty()) return c;
+    for (int j = 0; j < n_; j++) {
+        if (!get_bits(top_->late_out_free, j, 1) || !rng_.chance(0.5)) continue;
+        const int i = sources[rng_.below(static_cast<int>(sources.size()))];
+        int cls = m.early.in_class[i];
+        if (cls < 0) cls = c.in_class[i] >= 0 ? c.in_class[i] : rng_.below(8);
+        c.in_class[i] = cls;
+        c.out_src[j] = i;
+        c.out_class[j] = cls;
+    }
+    return c;
+}
+
+void Bench::drive_claims(bool late, const Claims& claims) {
+    auto drive = [&](auto& busy, auto& claim, auto& src, auto& cls) {
+        fill(busy, n_, nullptr);
+        fill(claim, n_, nullptr);
+        fill(src, n_ * port_w_, nullptr);
+        fill(cls, n_ * 3, nullptr);
+        for (int i = 0; i < n_; i++) {
+            if (claims.in_class[i] >= 0) set_bits(busy, i, 1, 1);
+        }
+        for (int j = 0; j < n_; j++) {
+            if (claims.out_src[j] < 0) continue;
+            set_bits(claim, j, 1, 1);
+            set_bits(src, j * port_w_, port_w_, static_cast<uint32_t>(claims.out_src[j]));
+            set_bits(cls, j * 3, 3, static_cast<uint32_t>(claims.out_class[j]));
+        }
+    };
+    if (late) {
+        drive(top_->late_in_busy, top_->late_out_claim, top_->late_out_src, top_->late_out_class);
+    } else {
+        drive(top_->early_in_busy, top_->early_out_claim, top_->early_out_src, top_->early_out_class);
+    }
+}
+
+Issue Bench::read_issue() const {
+    Issue issue;
+    issue.valid = top_->issue_valid != 0;
+    issue.plane = top_->issue_plane != 0;
+    const int width = port_w_ + 5;
+    for (int p = 0; p < n_; p++) {
+        IssueEntry out;
+        IssueEntry in;
+        const int lsb = p * width;
+        out.mcast = get_bits(top_->issue_by_output, lsb, 1) != 0;
+        out.tclass = static_cast<int>(get_bits(top_->issue_by_output, lsb + 1, 3));
+        out.port = static_cast<int>(get_bits(top_->issue_by_output, lsb + 4, port_w_));
+        out.valid = get_bits(top_->issue_by_output, lsb + 4 + port_w_, 1) != 0;
+        in.mcast = get_bits(top_->issue_by_input, lsb, 1) != 0;
+        in.tclass = static_cast<int>(get_bits(top_->issue_by_input, lsb + 1, 3));
+        in.port = static_cast<int>(get_bits(top_->issue_by_input, lsb + 4, port_w_));
+        in.valid = get_bits(top_->issue_by_input, lsb + 4 + port_w_, 1) != 0;
+        issue.by_output.push_back(out);
+        issue.by_input.push_back(in);
+    }
+    return issue;
+}
+
+void Bench::compare_holds() {
+    const int nn = n_ * n_;
+    for (int k = 0; k < match::kSlots; k++) {
+        const bool valid = get_bits(top_->hold_valid, k, 1) != 0;
+        const Matching* m = model_->in_slot(k);
+        if (valid != (m != nullptr)) {
+            error("hold_valid[" + std::to_string(k) + "] is " + std::to_string(valid));
+            continue;
+        }
+        SlotRecord& rec = records_[k];
+        if (!m) {
+            for (int x = 0; x < nn; x++) {
+                if (get_bits(top_->hold, k * nn + x, 1)) {
+                    error("hold in closed slot " + std::to_string(k));
+                    break;
+                }
+            }
+            rec = SlotRecord{};
+            continue;
+        }
+        const int offset = static_cast<int>(cycle_ - m->start);
+        if (offset == 1 || !rec.have_prev) {
+            rec.hold_and.assign(nn, 1);
+            rec.hold_late.assign(nn, 0);
+            rec.hold_prev.assign(nn, 1);
+        }
+        int mismatches = 0;
+        for (int i = 0; i < n_; i++) {
+            for (int j = 0; j < n_; j++) {
+                const int x = i * n_ + j;
+                const bool got = get_bits(top_->hold, k * nn + x, 1) != 0;
+                // Rules that need no model: within the snapshot, only shrinking
+                if (got && !m->snap.r(i, j)) error("hold outside the snapshot at " + std::to_string(i) + "," + std::to_string(j));
+                if (got && !rec.hold_prev[x]) error("hold grew at " + std::to_string(i) + "," + std::to_string(j));
+                rec.hold_prev[x] = got;
+                rec.hold_and[x] = rec.hold_and[x] && got;
+                if (offset >= match::kOffsetLate) rec.hold_late[x] = rec.hold_late[x] || got;
+                // Model
+                if (opt_.exact && got != model_->hold(k, i, j) && mismatches++ < 3) {
+                    error("hold[" + std::to_string(k) + "][" + std::to_string(i) + "][" + std::to_string(j) +
+                          "] is " + std::to_string(got) + " at offset " + std::to_string(offset));
+                }
+                if (static_cast<int>(get_bits(top_->hold_class, (k * nn + x) * 3, 3)) != m->snap.c(i, j)) {
+                    error("hold_class differs from the snapshot");
+                }
+            }
+        }
+        rec.have_prev = true;
+    }
+}
+
+void Bench::compare_mcast() {
+    const Matching* early = model_->at_offset(cycle_, match::kOffsetEarly);
+    if ((top_->early_valid != 0) != (early != nullptr)) error("early_valid is " + std::to_string(top_->early_valid));
+    if (early && top_->early_valid) {
+        if (static_cast<int>(top_->early_slot) != early->slot) error("early_slot");
+        for (int j = 0; j < n_; j++) {
+            bool any = false;
+            int top = 0;
+            for (int i = 0; i < n_; i++) {
+                if (early->snap.r(i, j)) {
+                    any = true;
+                    top = std::max(top, early->snap.l(i, j));
+                }
+            }
+            if ((get_bits(top_->early_uc_request, j, 1) != 0) != any) error("early_uc_request[" + std::to_string(j) + "]");
+            if (any && static_cast<int>(get_bits(top_->early_uc_level, j * 3, 3)) != top) {
+                error("early_uc_level[" + std::to_string(j) + "]");
+            }
+        }
+    }
+    const Matching* late = model_->at_offset(cycle_, match::kOffsetLate);
+    if ((top_->late_valid != 0) != (late != nullptr)) error("late_valid is " + std::to_string(top_->late_valid));
+    if (late && top_->late_valid && opt_.exact) {
+        if (static_cast<int>(top_->late_slot) != late->slot) error("late_slot");
+        for (int p = 0; p < n_; p++) {
+            if ((get_bits(top_->late_in_free, p, 1) != 0) != late->in_free(p)) error("late_in_free[" + std::to_string(p) + "]");
+            if ((get_bits(top_->late_out_free, p, 1) != 0) != late->out_free(p)) error("late_out_free[" + std::to_string(p) + "]");
+        }
+    }
+    // Early allocation and late fill are never in one cycle
+    if (top_->early_valid && top_->late_valid) error("early and late in one cycle");
+}
+
+// Checks from the rules alone: the bench's copy of the snapshot and of the
+// claims it returned, and the issue as seen at the ports
+void Bench::check_rules(const Matching& m, const Issue& got) {
+    const Snapshot& s = m.snap;
+    std::vector<int> early_busy(n_, -1);
+    std::vector<int> claim_src(n_, -1);
+    std::vector<int> claim_class(n_, 0);
+    std::vector<int> busy_class(n_, -1);
+    for (const Claims* c : {&m.early, &m.late}) {
+        for (int i = 0; i < n_; i++) {
+            if (c->in_class[i] >= 0) busy_class[i] = c->in_class[i];
+        }
+        for (int j = 0; j < n_; j++) {
+            if (c->out_src[j] >= 0) {
+                claim_src[j] = c->out_src[j];
+                claim_class[j] = c->out_class[j];
+            }
+        }
+    }
+    for (int i = 0; i < n_; i++) early_busy[i] = m.early.in_class[i];
+
+    const std::string tag = " (matching " + std::to_string(m.number) + ")";
+    for (int i = 0; i < n_; i++) {
+        const IssueEntry& in = got.by_input[i];
+        if (!in.valid) {
+            if (busy_class[i] >= 0) error("busy multicast input " + std::to_string(i) + " not issued" + tag);
+            continue;
+        }
+        if (in.mcast) {
+            if (busy_class[i] < 0 || in.tclass != busy_class[i]) error("multicast input " + std::to_string(i) + " not claimed" + tag);
+            continue;
+        }
+        const int j = in.port;
+        if (!s.r(i, j)) error("pair " + std::to_string(i) + "," + std::to_string(j) + " not requested" + tag);
+        if (in.tclass != s.c(i, j)) error("class of pair " + std::to_string(i) + "," + std::to_string(j) + tag);
+        if (busy_class[i] >= 0) error("input " + std::to_string(i) + " both unicast and multicast" + tag);
+        const IssueEntry& out = got.by_output[j];
+        if (!out.valid || out.mcast || out.port != i || out.tclass != in.tclass) {
+            error("output " + std::to_string(j) + " disagrees with input " + std::to_string(i) + tag);
+        }
+    }
+    for (int j = 0; j < n_; j++) {
+        const IssueEntry& out = got.by_output[j];
+        if (claim_src[j] >= 0) {
+            if (!out.valid || !out.mcast || out.port != claim_src[j] || out.tclass != claim_class[j]) {
+                error("claim of output " + std::to_string(j) + " not issued" + tag);
+            }
+            continue;
+        }
+        if (!out.valid) continue;
+        if (out.mcast) {
+            error("output " + std::to_string(j) + " issued as multicast without a claim" + tag);
+            continue;
+        }
+        const IssueEntry& in = got.by_input[out.port];
+        if (!in.valid || in.mcast || in.port != j) {
+            error("input " + std::to_string(out.port) + " disagrees with output " + std::to_string(j) + tag);
+        }
+    }
+
+    // Maximal: every request has a used end
+    for (int i = 0; i < n_; i++) {
+        for (int j = 0; j < n_; j++) {
+            if (s.r(i, j) && !got.by_input[i].valid && !got.by_output[j].valid) {
+                error("not maximal: request " + std::to_string(i) + "," + std::to_string(j) + " has both ends free" + tag);
+            }
+        }
+    }
+
+    // Iteration 1 always takes a request whose level beats every other
+    // request in its row and column that early allocation left open
+    for (int i = 0; i < n_; i++) {
+        if (early_busy[i] >= 0) continue;
+        for (int j = 0; j < n_; j++) {
+            if (!s.r(i, j) || m.early.out_src[j] >= 0) continue;
+            bool dominant = true;
+            for (int k = 0; k < n_ && dominant; k++) {
+                if (k != j && s.r(i, k) && m.early.out_src[k] < 0 && s.l(i, k) >= s.l(i, j)) dominant = false;
+                if (k != i && s.r(k, j) && early_busy[k] < 0 && s.l(k, j) >= s.l(i, j)) dominant = false;
+            }
+            if (!dominant) continue;
+            dominant_checked_++;
+            if (!got.by_input[i].valid || got.by_input[i].mcast || got.by_input[i].port != j) {
+                error("dominant request " + std::to_string(i) + "," + std::to_string(j) + " not matched" + tag);
+            }
+        }
+    }
+
+    // Holds: every issued pair held for the whole flight, and only issued
+    // pairs held once completion has run
+    const SlotRecord& rec = records_[m.slot];
+    if (rec.have_prev) {
+        for (int i = 0; i < n_; i++) {
+            for (int j = 0; j < n_; j++) {
+                const int x = i * n_ + j;
+                const bool pair = got.by_input[i].valid && !got.by_input[i].mcast && got.by_input[i].port == j;
+                if (pair && !rec.hold_and[x]) error("issued pair " + std::to_string(i) + "," + std::to_string(j) + " not held throughout" + tag);
+                if (!pair && rec.hold_late[x]) error("pair " + std::to_string(i) + "," + std::to_string(j) + " held after completion" + tag);
+            }
+        }
+    } else {
+        error("no hold record for slot " + std::to_string(m.slot));
+    }
+
+    if (same_input_ >= 0) {
+        same_checked_++;
+        const IssueEntry& in = got.by_input[same_input_];
+        if (!in.valid || in.mcast || in.port != same_output_) {
+            error("directed VOQ " + std::to_string(same_input_) + "," + std::to_string(same_output_) + " not matched" + tag);
+        }
+    }
+}
+
+void Bench::compare_issue() {
+    const Issue got = read_issue();
+    const Matching* m = model_->at_offset(cycle_, match::kLatency);
+    if (got.valid != (m != nullptr)) {
+        error(std::string("issue.valid is ") + (got.valid ? "1" : "0") + " at offset " + std::to_string(match::kLatency));
+        return;
+    }
+    if (!got.valid) {
+        for (int p = 0; p < n_; p++) {
+            if (got.by_input[p].valid || got.by_output[p].valid) {
+                error("issue entries without issue.valid");
+                break;
+            }
+        }
+        return;
+    }
+    issued_++;
+
+    // Timing and planes
+    const int phase = top_->phase;
+    if (phase != (got.plane ? match::kIssuePhaseB : match::kIssuePhaseA)) error("plane " + std::to_string(got.plane) + " issued on phase " + std::to_string(phase));
+    if (cycle_ - last_issue_cycle_ == 2 && got.plane == last_issue_plane_) error("consecutive matchings on one plane");
+    last_issue_cycle_ = cycle_;
+    last_issue_plane_ = got.plane;
+
+    check_rules(*m, got);
+
+    // Exact match against the model
+    const Issue want = opt_.exact ? model_->expected_issue(cycle_) : got;
+    if (want.plane != got.plane) error("plane differs from the model");
+    int shown = 0;
+    for (int p = 0; p < n_; p++) {
+        if (!(want.by_output[p] == got.by_output[p]) && shown++ < 4) {
+            char text[200];
+            std::snprintf(text, sizeof(text), "matching %ld output %d: model %d/%d/%d/%d, design %d/%d/%d/%d", m->number, p,
+                          want.by_output[p].valid, want.by_output[p].port, want.by_output[p].tclass, want.by_output[p].mcast,
+                          got.by_output[p].valid, got.by_output[p].port, got.by_output[p].tclass, got.by_output[p].mcast);
+            error(text);
+        }
+        if (!(want.by_input[p] == got.by_input[p]) && shown++ < 4) {
+            char text[200];
+            std::snprintf(text, sizeof(text), "matching %ld input %d: model %d/%d/%d/%d, design %d/%d/%d/%d", m->number, p,
+                          want.by_input[p].valid, want.by_input[p].port, want.by_input[p].tclass, want.by_input[p].mcast,
+                          got.by_input[p].valid, got.by_input[p].port, got.by_input[p].tclass, got.by_input[p].mcast);
+            error(text);
+        }
+    }
+
+    // Where the pairs came from
+    StepStats& st = stats_[m->budget];
+    st.matchings++;
+    for (int i = 0; i < n_; i++) {
+        if (m->step[i] != match::kStepNone) st.by_step[m->step[i]]++;
+        for (int j = 0; j < n_; j++) st.requests += m->snap.r(i, j);
+    }
+}
+
+void Bench::tick(bool take, const Snapshot& snap, int budget_raw) {
+    const bool even = (top_->phase & 1) == 0;
+    if (static_cast<long>(top_->phase) != (cycle_ % 4)) error("phase " + std::to_string(top_->phase) + " after reset");
+
+    // Snapshot inputs, or noise that must not be taken
+    fill(top_->req, n_ * n_, nullptr);
+    fill(top_->req_class, n_ * n_ * 3, nullptr);
+    fill(top_->req_level, n_ * n_ * 3, nullptr);
+    if (take) {
+        top_->snap_valid = 1;
+        for (int x = 0; x < n_ * n_; x++) {
+            set_bits(top_->req, x, 1, snap.req[x]);
+            set_bits(top_->req_class, x * 3, 3, snap.cls[x]);
+            set_bits(top_->req_level, x * 3, 3, snap.lvl[x]);
+        }
+        top_->iter_budget = static_cast<uint8_t>(budget_raw);
+    } else {
+        top_->snap_valid = 0;
+        if (junk_on_) {
+            fill(top_->req, n_ * n_, junk_word);
+            fill(top_->req_level, n_ * n_ * 3, junk_word);
+        }
+        top_->iter_budget = static_cast<uint8_t>(junk_.below(8));
+    }
+    top_->starter_qps = static_cast<uint8_t>(junk_.below(2));
+
+    // Multicast replies for this cycle
+    Claims early(n_);
+    Claims late(n_);
+    const Matching* early_m = model_->at_offset(cycle_, match::kOffsetEarly);
+    const Matching* late_m = model_->at_offset(cycle_, match::kOffsetLate);
+    if (mcast_on_ && early_m && top_->early_valid) early = make_early();
+    if (mcast_on_ && late_m && top_->late_valid) late = make_late(*late_m);
+    drive_claims(false, early);
+    drive_claims(true, late);
+    if (junk_on_ && !top_->early_valid) {
+        fill(top_->early_in_busy, n_, junk_word);
+        fill(top_->early_out_claim, n_, junk_word);
+    }
+    if (junk_on_ && !top_->late_valid) {
+        fill(top_->late_in_busy, n_, junk_word);
+        fill(top_->late_out_claim, n_, junk_word);
+    }
+
+    // A snapshot in the first cycle after reset must be taken like any other
+    if (just_reset_ && take) taken_after_reset_++;
+    just_reset_ = false;
+
+    top_->clk = 0;
+    context_->timeInc(1);
+    top_->eval();
+    check_assertions();
+
+    compare_holds();
+    compare_mcast();
+    compare_issue();
+
+    model_->step(cycle_, even, take, snap, budget_raw, early, late);
+    // The bench fed the model something inconsistent, so nothing after this
+    // can be trusted: report it and end the run
+    if (!model_->model_error().empty()) {
+        error("model: " + model_->model_error());
+        opt_.max_errors = 0;
+    }
+
+    top_->clk = 1;
+    context_->timeInc(1);
+    top_->eval();
+    check_assertions();
+    cycle_++;
+    total_cycles_++;
+}
+
+void Bench::check_assertions() {
+    if (context_->gotError()) {
+        error("assertion failed in the design");
+        context_->gotError(false);
+    }
+}
+
+// Snapshots on even phases until the given number of matchings has issued
+void Bench::run_stream(long matchings) {
+    const long target = issued_ + matchings;
+    const long watchdog = total_cycles_ + 8 * matchings + 1000;
+    long pending = matchings;
+    while (issued_ < target && errors_ < opt_.max_errors + 1) {
+        if (total_cycles_ > watchdog) {
+            error("watchdog: " + std::to_string(target - issued_) + " matchings never issued");
+            return;
+        }
+        if (reset_countdown_ == 0) {
+            // Reset in mid-traffic: the matchings in flight are gone
+            long in_flight = 0;
+            for (int k = 0; k < match::kSlots; k++) in_flight += model_->in_slot(k) != nullptr;
+            pending += in_flight;
+            reset(rng_.range(1, 5));
+            reset_countdown_ = rng_.range(30, 300);
+            continue;
+        }
+        if (reset_countdown_ > 0) reset_countdown_--;
+
+        const bool even = (top_->phase & 1) == 0;
+        bool take = false;
+        Snapshot snap(n_);
+        int budget = 0;
+        if (even && pending > 0 && !rng_.chance(bubble_)) {
+            take = true;
+            pending--;
+            taken_++;
+            snap = make_snapshot();
+            budget = fixed_budget_ >= 0 ? fixed_budget_ : rng_.below(8);
+        }
+        tick(take, snap, budget);
+        if (pending == 0 && issued_ < target) {
+            // Drain: the remaining matchings are in flight
+            bool any = false;
+            for (int k = 0; k < match::kSlots; k++) any = any || model_->in_slot(k) != nullptr;
+            if (!any) break;
+        }
+    }
+}
+
+void Bench::report() const {
+    std::printf("patterns:");
+    for (int p = 0; p < static_cast<int>(Pattern::Count); p++) {
+        std::printf(" %s %ld", pattern_name(static_cast<Pattern>(p)), pattern_count_[p]);
+    }
+    std::printf("\n");
+    // The split by step comes from the model, so it is shown only when the
+    // design has matched the model pair for pair
+    if (!opt_.exact) std::printf("model comparison off: no split by step\n");
+    for (int b = 1; b <= match::kIterMax && opt_.exact; b++) {
+        const StepStats& st = stats_[b];
+        if (st.matchings == 0) continue;
+        const long pairs = st.pairs();
+        std::printf("budget %d: %ld matchings, %.2f requests and %.2f pairs per matching;", b, st.matchings,
+                    static_cast<double>(st.requests) / st.matchings, static_cast<double>(pairs) / st.matchings);
+        for (int k = 1; k <= match::kIterMax; k++) {
+            std::printf(" iteration %d %.1f%%", k, pairs ? 100.0 * st.by_step[k] / pairs : 0.0);
+        }
+        std::printf(" completion %.1f%%\n", pairs ? 100.0 * st.by_step[match::kStepCompletion] / pairs : 0.0);
+    }
+    std::printf("%ld cycles, %ld snapshots, %ld matchings issued, %ld dominant requests checked", total_cycles_,
+                taken_, issued_, dominant_checked_);
+    if (same_input_ >= 0) std::printf(", directed VOQ checked in %ld matchings", same_checked_);
+    if (opt_.test == "reset") {
+        std::printf(", %ld resets in traffic, %ld snapshots in the first cycle after a reset", resets_ - 1, taken_after_reset_);
+    }
+    std::printf("\n");
+}
+
+int Bench::run() {
+    for (int c = 0; c < 8; c++) class_level_[c] = rng_.below(8);
+    reset(3);
+    const std::string name = "match_engine_" + opt_.test + "_p" + std::to_string(n_);
+    std::printf("%s: %d ports, seed %s\n", name.c_str(), n_, opt_.seed.c_str());
+
+    if (opt_.test == "random") {
+        for (int b = 1; b <= match::kIterMax; b++) {
+            fixed_budget_ = b;
+            run_stream(opt_.matchings);
+        }
+        // Budgets outside 1..ITER_MAX, changing every snapshot, with bubbles
+        fixed_budget_ = -1;
+        bubble_ = 0.1;
+        junk_on_ = true;
+        run_stream(opt_.matchings);
+    } else if (opt_.test == "same_voq") {
+        same_input_ = rng_.below(n_);
+        same_output_ = rng_.below(n_);
+        for (int variant = 0; variant < 2; variant++) {
+            same_variant_ = variant;
+            for (int b = 1; b <= match::kIterMax; b++) {
+                fixed_budget_ = b;
+                run_stream(opt_.matchings / 8);
+            }
+        }
+    } else if (opt_.test == "mcast") {
+        mcast_on_ = true;
+        junk_on_ = true;
+        bubble_ = 0.05;
+        fixed_budget_ = -1;
+        run_stream(opt_.matchings);
+    } else if (opt_.test == "reset") {
+        fixed_budget_ = -1;
+        junk_on_ = true;
+        reset_countdown_ = rng_.range(30, 300);
+        run_stream(opt_.matchings);
+    } else {
+        std::printf("FAIL %s: unknown test\n", name.c_str());
+        return 1;
+    }
+    // Let the last matchings issue
+    for (int c = 0; c < match::kLatency + 2; c++) tick(false, Snapshot(n_), 0);
+
+    report();
+    if (issued_ == 0) error("no matching issued");
+    if (opt_.test == "same_voq" && same_checked_ == 0) error("directed VOQ never checked");
+    if (dominant_checked_ == 0) error("no dominant request seen");
+    if (opt_.test == "reset" && (resets_ < 3 || taken_after_reset_ < 3)) error("too few resets in mid-traffic");
+    if (errors_ > 0) {
+        std::printf("FAIL %s: %ld errors\n", name.c_str(), errors_);
+        return 1;
+    }
+    std::printf("PASS %s\n", name.c_str());
+    return 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+    Options opt;
+    for (int a = 1; a < argc; a++) {
+        const std::string arg = argv[a];
+        if (arg.rfind("+test=", 0) == 0) opt.test = arg.substr(6);
+        if (arg.rfind("+seed=", 0) == 0) opt.seed = arg.substr(6);
+        if (arg.rfind("+matchings=", 0) == 0) opt.matchings = std::atol(arg.c_str() + 11);
+        if (arg == "+exact=0") opt.exact = false;
+    }
+    Bench bench(opt, argc, argv);
+    return bench.run();
+}

@@ -1,0 +1,243 @@
+// Reference model of the matching engine. Each cycle every matching in flight
+// takes the step its age calls for, reading the round-robin pointers as they
+// stood at the start of the cycle; iteration-1 accepts move them at the end.
+#include "match_model.h"
+
+#include <algorithm>
+#include <cstdio>
+
+namespace match {
+
+bool Claims::any() const {
+    for (int c : in_class) {
+        if (c >= 0) return true;
+    }
+    for (int s : out_src) {
+        if (s >= 0) return true;
+    }
+    return false;
+}
+
+Matching::Matching(int ports, long num, long cycle, int bud, const Snapshot& s)
+    : number(num),
+      start(cycle),
+      slot(static_cast<int>(num % kSlots)),
+      budget(bud),
+      snap(s),
+      early(ports),
+      late(ports),
+      in_uc(ports, -1),
+      out_uc(ports, -1),
+      in_mc_class(ports, -1),
+      out_mc_src(ports, -1),
+      out_mc_class(ports, 0),
+      grant(ports, -1),
+      step(ports, kStepNone) {}
+
+EngineModel::EngineModel(int ports) : n_(ports), steps_per_block_(ports / kBlocks) { reset(); }
+
+void EngineModel::reset() {
+    number_ = 0;
+    grant_ptr_.assign(n_, 0);
+    accept_ptr_.assign(n_, 0);
+    for (auto& s : slots_) s.reset();
+}
+
+int EngineModel::clamp_budget(int raw) {
+    if (raw <= 0) return 1;
+    if (raw > kIterMax) return kIterMax;
+    return raw;
+}
+
+bool EngineModel::hold_valid(int slot) const { return slots_[slot] != nullptr; }
+
+bool EngineModel::hold(int slot, int i, int j) const {
+    const Matching* m = slots_[slot].get();
+    if (!m || !m->snap.r(i, j)) return false;
+    return m->in_uc[i] == j || (m->in_free(i) && m->out_free(j));
+}
+
+const Matching* EngineModel::in_slot(int slot) const { return slots_[slot].get(); }
+
+const Matching* EngineModel::at_offset(long cycle, int offset) const {
+    for (const auto& s : slots_) {
+        if (s && cycle - s->start == offset) return s.get();
+    }
+    return nullptr;
+}
+
+Issue EngineModel::expected_issue(long cycle) const {
+    Issue issue;
+    issue.by_output.assign(n_, IssueEntry{});
+    issue.by_input.assign(n_, IssueEntry{});
+    const Matching* m = at_offset(cycle, kLatency);
+    if (!m) return issue;
+    issue.valid = true;
+    issue.plane = (m->number % 2) != 0;
+    for (int i = 0; i < n_; i++) {
+        if (m->in_uc[i] >= 0) {
+            issue.by_input[i] = IssueEntry{true, m->in_uc[i], m->snap.c(i, m->in_uc[i]), false};
+        } else if (m->in_mc_class[i] >= 0) {
+            issue.by_input[i] = IssueEntry{true, 0, m->in_mc_class[i], true};
+        }
+    }
+    for (int j = 0; j < n_; j++) {
+        if (m->out_mc_src[j] >= 0) {
+            issue.by_output[j] = IssueEntry{true, m->out_mc_src[j], m->out_mc_class[j], true};
+        } else if (m->out_uc[j] >= 0) {
+            issue.by_output[j] = IssueEntry{true, m->out_uc[j], m->snap.c(m->out_uc[j], j), false};
+        }
+    }
+    return issue;
+}
+
+// Round-robin among the candidates at the highest level, first at or after ptr
+static int pick(const std::vector<int>& level, int ptr) {
+    const int n = static_cast<int>(level.size());
+    int top = -1;
+    for (int x : level) top = std::max(top, x);
+    if (top < 0) return -1;
+    for (int k = 0; k < n; k++) {
+        const int x = (ptr + k) % n;
+        if (level[x] == top) return x;
+    }
+    return -1;
+}
+
+std::vector<int> EngineModel::grant_step(const Matching& m, int iteration) const {
+    std::vector<int> grants(n_, -1);
+    if (iteration > m.budget) return grants;
+    std::vector<bool> received(n_, false);
+    if (iteration > 1) {
+        for (int j = 0; j < n_; j++) {
+            if (m.grant[j] >= 0) received[m.grant[j]] = true;
+        }
+    }
+    for (int j = 0; j < n_; j++) {
+        if (!m.out_free(j)) continue;
+        std::vector<int> level(n_, -1);
+        for (int i = 0; i < n_; i++) {
+            if (m.snap.r(i, j) && m.in_free(i) && !received[i]) level[i] = m.snap.l(i, j);
+        }
+        grants[j] = pick(level, grant_ptr_[j]);
+    }
+    return grants;
+}
+
+std::vector<int> EngineModel::accept_step(const Matching& m, int iteration) {
+    std::vector<int> choice(n_, -1);
+    if (iteration > m.budget) return choice;
+    for (int i = 0; i < n_; i++) {
+        std::vector<int> level(n_, -1);
+        bool offered = false;
+        for (int j = 0; j < n_; j++) {
+            if (m.grant[j] == i && m.out_free(j)) {
+                level[j] = m.snap.l(i, j);
+                offered = true;
+            }
+        }
+        if (offered && !m.in_free(i) && error_.empty()) {
+            error_ = "grant reached matched input " + std::to_string(i) + " in matching " + std::to_string(m.number);
+        }
+        choice[i] = pick(level, accept_ptr_[i]);
+    }
+    return choice;
+}
+
+void EngineModel::complete_block(Matching& m, int block) const {
+    const int start = static_cast<int>(m.number % n_);
+    for (int s = 0; s < steps_per_block_; s++) {
+        const int diagonal = (start + block * steps_per_block_ + s) % n_;
+        for (int i = 0; i < n_; i++) {
+            const int j = (i + diagonal) % n_;
+            if (m.snap.r(i, j) && m.in_free(i) && m.out_free(j)) {
+                m.in_uc[i] = j;
+                m.out_uc[j] = i;
+                m.step[i] = kStepCompletion;
+            }
+        }
+    }
+}
+
+void EngineModel::apply_claims(Matching& m, const Claims& claims, bool late) {
+    for (int i = 0; i < n_; i++) {
+        const int cls = claims.in_class[i];
+        if (cls < 0) continue;
+        if (late && !m.in_free(i) && m.in_mc_class[i] != cls && error_.empty()) {
+            error_ = "late claim on input " + std::to_string(i) + " that is not free";
+        }
+        m.in_mc_class[i] = cls;
+    }
+    for (int j = 0; j < n_; j++) {
+        if (claims.out_src[j] < 0) continue;
+        if (!m.out_free(j) && error_.empty()) {
+            error_ = "claim on output " + std::to_string(j) + " that is not free";
+        }
+        m.out_mc_src[j] = claims.out_src[j];
+        m.out_mc_class[j] = claims.out_class[j];
+    }
+    (late ? m.late : m.early) = claims;
+}
+
+void EngineModel::step(long cycle, bool even_phase, bool take, const Snapshot& snap, int budget_raw,
+                       const Claims& early, const Claims& late) {
+    std::vector<int> grant_next = grant_ptr_;
+    std::vector<int> accept_next = accept_ptr_;
+
+    for (auto& slot : slots_) {
+        if (!slot) continue;
+        Matching& m = *slot;
+        const int offset = static_cast<int>(cycle - m.start);
+
+        if (offset == kOffsetEarly) apply_claims(m, early, false);
+
+        // Grant k + 1 and accept k read the same registered state
+        const int grant_iteration = offset - kOffsetGrant + 1;
+        const int accept_iteration = offset - kOffsetGrant;
+        const bool grant_now = grant_iteration >= 1 && grant_iteration <= kIterMax;
+        const bool accept_now = accept_iteration >= 1 && accept_iteration <= kIterMax;
+        std::vector<int> grants;
+        if (grant_now) grants = grant_step(m, grant_iteration);
+        if (accept_now) {
+            const std::vector<int> choice = accept_step(m, accept_iteration);
+            for (int i = 0; i < n_; i++) {
+                const int j = choice[i];
+                if (j < 0) continue;
+                m.in_uc[i] = j;
+                m.out_uc[j] = i;
+                m.step[i] = accept_iteration;
+                if (accept_iteration == 1) {
+                    accept_next[i] = (j + 1) % n_;
+                    grant_next[j] = (i + 1) % n_;
+                }
+            }
+        }
+        if (grant_now) {
+            m.grant = grants;
+        } else {
+            m.grant.assign(n_, -1);
+        }
+
+        if (offset >= kOffsetComplete && offset < kOffsetComplete + kBlocks) {
+            complete_block(m, offset - kOffsetComplete);
+        }
+        if (offset == kOffsetLate) apply_claims(m, late, true);
+    }
+
+    // Issue releases the slot on the same edge
+    for (auto& slot : slots_) {
+        if (slot && cycle - slot->start == kLatency) slot.reset();
+    }
+
+    grant_ptr_ = grant_next;
+    accept_ptr_ = accept_next;
+
+    if (take) {
+        const int s = static_cast<int>(number_ % kSlots);
+        if (slots_[s] && error_.empty()) error_ = "slot " + std::to_string(s) + " reused while in flight";
+        slots_[s] = std::make_unique<Matching>(n_, number_, cycle, clamp_budget(budget_raw), snap);
+    }
+    if (even_phase) number_++;
+}
+
+}  // namespace match

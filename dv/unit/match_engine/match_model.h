@@ -1,0 +1,129 @@
+// Reference model of the matching engine, cycle by cycle from its stage map
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <memory>
+#include <string>
+#include <vector>
+
+namespace match {
+
+// Stage map, in cycles after the snapshot
+constexpr int kSlots = 8;
+constexpr int kIterMax = 4;
+constexpr int kOffsetEarly = 1;
+constexpr int kOffsetGrant = 3;
+constexpr int kOffsetComplete = kOffsetGrant + kIterMax + 1;
+constexpr int kBlocks = 4;
+constexpr int kOffsetLate = kOffsetComplete + kBlocks;
+constexpr int kLatency = kOffsetLate + 2;
+constexpr int kIssuePhaseA = 2;
+constexpr int kIssuePhaseB = 0;
+
+// Step that matched an input: iterations 1..kIterMax, then the completion pass
+constexpr int kStepNone = 0;
+constexpr int kStepCompletion = kIterMax + 1;
+
+struct Snapshot {
+    int n = 0;
+    std::vector<uint8_t> req;
+    std::vector<uint8_t> cls;
+    std::vector<uint8_t> lvl;
+
+    explicit Snapshot(int ports = 0) : n(ports), req(ports * ports), cls(ports * ports), lvl(ports * ports) {}
+    bool r(int i, int j) const { return req[i * n + j] != 0; }
+    int c(int i, int j) const { return cls[i * n + j]; }
+    int l(int i, int j) const { return lvl[i * n + j]; }
+};
+
+// Multicast claims returned by the multicast scheduler for one step
+struct Claims {
+    std::vector<int> in_class;  // class of the cell an input serves, -1 when not busy
+    std::vector<int> out_src;   // claiming input per output, -1 when not claimed
+    std::vector<int> out_class;
+
+    explicit Claims(int ports = 0) : in_class(ports, -1), out_src(ports, -1), out_class(ports, 0) {}
+    bool any() const;
+};
+
+struct IssueEntry {
+    bool valid = false;
+    int port = 0;
+    int tclass = 0;
+    bool mcast = false;
+    bool operator==(const IssueEntry& o) const {
+        return valid == o.valid && port == o.port && tclass == o.tclass && mcast == o.mcast;
+    }
+};
+
+struct Issue {
+    bool valid = false;
+    bool plane = false;
+    std::vector<IssueEntry> by_output;
+    std::vector<IssueEntry> by_input;
+};
+
+struct Matching {
+    long number = 0;
+    long start = 0;
+    int slot = 0;
+    int budget = 1;
+    Snapshot snap;
+    Claims early;
+    Claims late;
+
+    // Evolving state
+    std::vector<int> in_uc;        // unicast destination, -1 when none
+    std::vector<int> out_uc;       // unicast source, -1 when none
+    std::vector<int> in_mc_class;  // -1 when not busy with multicast
+    std::vector<int> out_mc_src;   // -1 when not claimed
+    std::vector<int> out_mc_class;
+    std::vector<int> grant;        // last grant step, input per output
+    std::vector<int> step;         // step that matched each input
+
+    Matching(int ports, long num, long cycle, int bud, const Snapshot& s);
+    bool in_free(int i) const { return in_uc[i] < 0 && in_mc_class[i] < 0; }
+    bool out_free(int j) const { return out_uc[j] < 0 && out_mc_src[j] < 0; }
+};
+
+class EngineModel {
+public:
+    explicit EngineModel(int ports);
+
+    void reset();
+    int ports() const { return n_; }
+
+    // Expected outputs in the current cycle, from the registered state
+    bool hold_valid(int slot) const;
+    bool hold(int slot, int i, int j) const;
+    const Matching* in_slot(int slot) const;
+    const Matching* at_offset(long cycle, int offset) const;
+    Issue expected_issue(long cycle) const;
+
+    // Advance over the clock edge at the end of cycle. early and late are the
+    // multicast scheduler's replies in this cycle (empty when none).
+    void step(long cycle, bool even_phase, bool take, const Snapshot& snap, int budget_raw,
+              const Claims& early, const Claims& late);
+
+    // Set when the model found its own input inconsistent
+    const std::string& model_error() const { return error_; }
+
+    static int clamp_budget(int raw);
+
+private:
+    int n_;
+    int steps_per_block_;
+    long number_ = 0;
+    std::vector<int> grant_ptr_;
+    std::vector<int> accept_ptr_;
+    std::array<std::unique_ptr<Matching>, kSlots> slots_;
+    std::string error_;
+
+    std::vector<int> grant_step(const Matching& m, int iteration) const;
+    std::vector<int> accept_step(const Matching& m, int iteration);
+    void complete_block(Matching& m, int block) const;
+    void apply_claims(Matching& m, const Claims& claims, bool late);
+};
+
+}  // namespace match

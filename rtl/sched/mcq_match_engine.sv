@@ -1,0 +1,420 @@
+// Matching engine. Every even phase the registered snapshot of the eligible
+// request matrix starts a matching, which passes early multicast allocation,
+// the starter, ITER_MAX pipelined iSLIP iterations, the wavefront completion
+// pass and the late multicast fill, and issues MATCH_LATENCY cycles later. The
+// request matrix stays in the matching's in-flight slot while only the small
+// per-slot state moves on, and two banks of grant, accept and completion logic
+// take alternate matchings.
+module mcq_match_engine
+  import mcq_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    // Only the phase parity is needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input phase_t                phase,
+    /* verilator lint_on UNUSEDSIGNAL */
+          mcq_cfg_if.unit        cfg,
+          mcq_snapshot_if.engine snapshot,
+          mcq_mcast_if.engine    mcast,
+          mcq_issue_if.engine    issue
+);
+
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned INDEX_W = INFLIGHT_W - 1;
+  localparam int unsigned BLOCKS = 4;
+  localparam int unsigned BLOCK_W = $clog2(BLOCKS);
+  localparam int unsigned NUMBER_W = (PORT_W > INFLIGHT_W) ? PORT_W : INFLIGHT_W;
+
+  // Cycle of each stage, counted from the snapshot
+  localparam int unsigned OFFSET_EARLY = 1;
+  localparam int unsigned OFFSET_GRANT = 3;
+  localparam int unsigned OFFSET_ACCEPT = OFFSET_GRANT + 1;
+  localparam int unsigned OFFSET_LOAD = OFFSET_GRANT + ITER_MAX;
+  localparam int unsigned OFFSET_COMPLETE = OFFSET_LOAD + 1;
+  localparam int unsigned OFFSET_LATE = OFFSET_COMPLETE + BLOCKS;
+  localparam int unsigned OFFSET_BUILD = OFFSET_LATE + 1;
+  localparam int unsigned MATCH_LATENCY = OFFSET_BUILD + 1;
+
+  // The issue phase must follow from the snapshot phase, early allocation and
+  // late fill must fall on opposite cycle parities, and every matching in
+  // flight needs a slot of its own.
+  if ((MATCH_LATENCY % 4) != 2 || MATCH_LATENCY > 16) begin : g_latency_check
+    $error("mcq_match_engine: latency %0d does not issue on the opposite phase", MATCH_LATENCY);
+  end
+  if (((OFFSET_LATE - OFFSET_EARLY) % 2) != 1) begin : g_parity_check
+    $error("mcq_match_engine: early allocation and late fill share a parity");
+  end
+  if (MAX_INFLIGHT * 2 < MATCH_LATENCY + 2) begin : g_slot_check
+    $error("mcq_match_engine: %0d slots for a latency of %0d", MAX_INFLIGHT, MATCH_LATENCY);
+  end
+  if ((1 << PORT_W) != NUM_PORTS || NUM_PORTS < BLOCKS) begin : g_ports_check
+    $error("mcq_match_engine: NUM_PORTS %0d is not a power of two from 4", NUM_PORTS);
+  end
+
+  // Snapshots and the stage pipeline
+  logic                                                        take;
+  logic       [    NUMBER_W-1:0]                               number;
+  logic       [      ITER_W-1:0]                               budget;
+  logic       [ MATCH_LATENCY:1]                               stage_valid;
+  logic       [ MATCH_LATENCY:1][ NUMBER_W-1:0]                stage_number;
+  logic       [   OFFSET_LOAD:1][   ITER_W-1:0]                stage_budget;
+
+  // Snapshot by output, [output][input], and its level bit planes
+  port_mask_t [   NUM_PORTS-1:0]                               column;
+  port_mask_t [   NUM_PORTS-1:0][  LEVEL_W-1:0]                column_level_bit;
+
+  // Early summary of the unicast requests per output
+  port_mask_t                                                  summary_request;
+  level_t     [   NUM_PORTS-1:0]                               summary_level;
+  port_mask_t                                                  early_request;
+  level_t     [   NUM_PORTS-1:0]                               early_level;
+
+  // Bank schedule
+  logic       [       BANKS-1:0]                               grant_active;
+  logic       [       BANKS-1:0]                               grant_first;
+  logic       [       BANKS-1:0][  INDEX_W-1:0]                grant_index;
+  logic       [       BANKS-1:0]                               accept_active;
+  logic       [       BANKS-1:0]                               accept_first;
+  logic       [       BANKS-1:0][  INDEX_W-1:0]                accept_index;
+  logic       [       BANKS-1:0]                               complete_active;
+  logic       [       BANKS-1:0][  BLOCK_W-1:0]                complete_block;
+  logic       [       BANKS-1:0][  INDEX_W-1:0]                complete_index;
+
+  // Store reads
+  logic       [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] slot_req;
+  port_mask_t [       BANKS-1:0][NUM_PORTS-1:0]                grant_req;
+  port_mask_t [       BANKS-1:0][NUM_PORTS-1:0][  LEVEL_W-1:0] grant_level_bit;
+  logic       [       BANKS-1:0]                               grant_copy;
+  logic       [   NUM_PORTS-1:0][NUM_PORTS-1:0]                load_req;
+  class_t     [   NUM_PORTS-1:0][NUM_PORTS-1:0]                issue_class;
+
+  // State views and writes
+  port_mask_t [       BANKS-1:0]                               grant_in_matched;
+  port_mask_t [       BANKS-1:0]                               grant_out_matched;
+  port_mask_t [       BANKS-1:0]                               accept_out_matched;
+  port_mask_t [       BANKS-1:0]                               accept_in_set;
+  port_t      [       BANKS-1:0][NUM_PORTS-1:0]                accept_in_dest;
+  port_mask_t [       BANKS-1:0]                               accept_out_set;
+  port_mask_t [       BANKS-1:0]                               complete_in_matched;
+  port_mask_t [       BANKS-1:0]                               complete_out_matched;
+  port_mask_t [       BANKS-1:0]                               complete_in_set;
+  port_t      [       BANKS-1:0][NUM_PORTS-1:0]                complete_in_dest;
+  port_mask_t [       BANKS-1:0]                               complete_out_set;
+  port_mask_t                                                  issue_uc_valid;
+  port_t      [   NUM_PORTS-1:0]                               issue_uc_dest;
+  port_mask_t                                                  issue_mc_busy;
+  port_mask_t                                                  issue_mc_claim;
+  port_t      [   NUM_PORTS-1:0]                               issue_mc_src;
+  class_t     [   NUM_PORTS-1:0]                               issue_mc_class;
+
+  // Round-robin pointers and their moves
+  port_t      [   NUM_PORTS-1:0]                               grant_ptr;
+  port_t      [   NUM_PORTS-1:0]                               accept_ptr;
+  port_mask_t [       BANKS-1:0]                               grant_ptr_write;
+  port_t      [       BANKS-1:0][NUM_PORTS-1:0]                grant_ptr_next;
+  port_mask_t [       BANKS-1:0]                               accept_ptr_write;
+  port_t      [       BANKS-1:0][NUM_PORTS-1:0]                accept_ptr_next;
+
+  // Late fill request
+  port_mask_t                                                  late_in_free;
+  port_mask_t                                                  late_out_free;
+
+  // Every even phase starts a matching number, with or without a snapshot, so
+  // a skipped snapshot leaves its slot empty and the planes stay in step.
+  assign take = snapshot.snap_valid && !phase[0];
+
+  always_comb begin
+    if (cfg.glb.iter_budget == '0) begin
+      budget = ITER_W'(1);
+    end else if (32'(cfg.glb.iter_budget) > ITER_MAX) begin
+      budget = ITER_W'(ITER_MAX);
+    end else begin
+      budget = cfg.glb.iter_budget;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      number       <= '0;
+      stage_valid  <= '0;
+      stage_number <= '0;
+      stage_budget <= '0;
+    end else begin
+      if (!phase[0]) begin
+        number <= number + 1'b1;
+      end
+      stage_valid  <= {stage_valid[MATCH_LATENCY-1:1], take};
+      stage_number <= {stage_number[MATCH_LATENCY-1:1], number};
+      stage_budget <= {stage_budget[OFFSET_LOAD-1:1], budget};
+    end
+  end
+
+  // Snapshot turned by output
+  for (genvar j = 0; j < NUM_PORTS; j++) begin : g_column
+    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_input
+      assign column[j][i] = snapshot.req[i][j];
+      for (genvar b = 0; b < LEVEL_W; b++) begin : g_bit
+        assign column_level_bit[j][b][i] = snapshot.req_level[i][j][b];
+      end
+    end
+  end
+
+  // Unicast summary for the early allocation
+  for (genvar j = 0; j < NUM_PORTS; j++) begin : g_summary
+    logic [(1<<LEVEL_W)-1:0] present;
+
+    always_comb begin
+      for (int unsigned l = 0; l < (1 << LEVEL_W); l++) begin
+        port_mask_t at_level;
+        at_level = column[j];
+        for (int unsigned b = 0; b < LEVEL_W; b++) begin
+          if (((l >> b) & 1) != 0) begin
+            at_level = at_level & column_level_bit[j][b];
+          end else begin
+            at_level = at_level & ~column_level_bit[j][b];
+          end
+        end
+        present[l] = |at_level;
+      end
+    end
+
+    always_comb begin
+      summary_request[j] = |column[j];
+      summary_level[j]   = '0;
+      for (int unsigned l = 1; l < (1 << LEVEL_W); l++) begin
+        if (present[l]) begin
+          summary_level[j] = level_t'(l);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      early_request <= '0;
+      early_level   <= '0;
+    end else begin
+      early_request <= take ? summary_request : '0;
+      early_level   <= take ? summary_level : '0;
+    end
+  end
+
+  // Early multicast allocation
+  assign mcast.early_valid      = stage_valid[OFFSET_EARLY];
+  assign mcast.early_slot       = stage_number[OFFSET_EARLY][INFLIGHT_W-1:0];
+  assign mcast.early_uc_request = early_request;
+  assign mcast.early_uc_level   = early_level;
+
+  // Which matching each bank serves in this cycle. Matchings of one bank are
+  // four cycles apart, so each window holds at most one of them.
+  for (genvar b = 0; b < BANKS; b++) begin : g_schedule
+    always_comb begin
+      grant_active[b]    = 1'b0;
+      grant_first[b]     = 1'b0;
+      grant_index[b]     = '0;
+      accept_active[b]   = 1'b0;
+      accept_first[b]    = 1'b0;
+      accept_index[b]    = '0;
+      complete_active[b] = 1'b0;
+      complete_block[b]  = '0;
+      complete_index[b]  = '0;
+      for (int unsigned k = 1; k <= ITER_MAX; k++) begin
+        if (stage_valid[OFFSET_GRANT+k-1] && (stage_number[OFFSET_GRANT+k-1][0] == 1'(b))) begin
+          grant_active[b] = k <= 32'(stage_budget[OFFSET_GRANT+k-1]);
+          grant_first[b]  = k == 1;
+          grant_index[b]  = stage_number[OFFSET_GRANT+k-1][INFLIGHT_W-1:1];
+        end
+        if (stage_valid[OFFSET_ACCEPT+k-1] && (stage_number[OFFSET_ACCEPT+k-1][0] == 1'(b))) begin
+          accept_active[b] = k <= 32'(stage_budget[OFFSET_ACCEPT+k-1]);
+          accept_first[b]  = k == 1;
+          accept_index[b]  = stage_number[OFFSET_ACCEPT+k-1][INFLIGHT_W-1:1];
+        end
+      end
+      for (int unsigned k = 0; k < BLOCKS; k++) begin
+        if (stage_valid[OFFSET_COMPLETE+k] && (stage_number[OFFSET_COMPLETE+k][0] == 1'(b))) begin
+          complete_active[b] = 1'b1;
+          complete_block[b]  = BLOCK_W'(k);
+          complete_index[b]  = stage_number[OFFSET_COMPLETE+k][INFLIGHT_W-1:1];
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_copy
+    assign grant_copy[b] = grant_index[b][0];
+  end
+
+  mcq_match_store u_store (
+      .clk            (clk),
+      .write          (take),
+      .write_slot     (number[INFLIGHT_W-1:0]),
+      .write_req      (snapshot.req),
+      .write_class    (snapshot.req_class),
+      .write_column   (column),
+      .write_level_bit(column_level_bit),
+      .req            (slot_req),
+      .tclass         (snapshot.hold_class),
+      .grant_copy     (grant_copy),
+      .grant_req      (grant_req),
+      .grant_level_bit(grant_level_bit),
+      .load_slot      (stage_number[OFFSET_LOAD][INFLIGHT_W-1:0]),
+      .load_req       (load_req),
+      .issue_slot     (stage_number[OFFSET_BUILD][INFLIGHT_W-1:0]),
+      .issue_class    (issue_class)
+  );
+
+  mcq_match_state u_state (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .open                (take),
+      .open_slot           (number[INFLIGHT_W-1:0]),
+      .close               (stage_valid[MATCH_LATENCY]),
+      .close_slot          (stage_number[MATCH_LATENCY][INFLIGHT_W-1:0]),
+      .early_write         (stage_valid[OFFSET_EARLY]),
+      .early_slot          (stage_number[OFFSET_EARLY][INFLIGHT_W-1:0]),
+      .early_in_busy       (mcast.early_in_busy),
+      .early_out_claim     (mcast.early_out_claim),
+      .early_out_src       (mcast.early_out_src),
+      .early_out_class     (mcast.early_out_class),
+      .late_write          (stage_valid[OFFSET_LATE]),
+      .late_slot           (stage_number[OFFSET_LATE][INFLIGHT_W-1:0]),
+      .late_in_busy        (mcast.late_in_busy),
+      .late_out_claim      (mcast.late_out_claim),
+      .late_out_src        (mcast.late_out_src),
+      .late_out_class      (mcast.late_out_class),
+      .grant_index         (grant_index),
+      .grant_in_matched    (grant_in_matched),
+      .grant_out_matched   (grant_out_matched),
+      .accept_write        (accept_active),
+      .accept_index        (accept_index),
+      .accept_in_set       (accept_in_set),
+      .accept_in_dest      (accept_in_dest),
+      .accept_out_set      (accept_out_set),
+      .accept_out_matched  (accept_out_matched),
+      .complete_write      (complete_active),
+      .complete_index      (complete_index),
+      .complete_in_set     (complete_in_set),
+      .complete_in_dest    (complete_in_dest),
+      .complete_out_set    (complete_out_set),
+      .complete_in_matched (complete_in_matched),
+      .complete_out_matched(complete_out_matched),
+      .issue_slot          (stage_number[OFFSET_BUILD][INFLIGHT_W-1:0]),
+      .issue_uc_valid      (issue_uc_valid),
+      .issue_uc_dest       (issue_uc_dest),
+      .issue_mc_busy       (issue_mc_busy),
+      .issue_mc_claim      (issue_mc_claim),
+      .issue_mc_src        (issue_mc_src),
+      .issue_mc_class      (issue_mc_class),
+      .req                 (slot_req),
+      .hold_valid          (snapshot.hold_valid),
+      .hold                (snapshot.hold)
+  );
+
+  // Starter. Round-robin mode starts the iterations from an empty unicast
+  // matching, so the starter cycle leaves the slot as the early allocation
+  // wrote it.
+
+  // Iterations
+  for (genvar b = 0; b < BANKS; b++) begin : g_iter
+    mcq_match_iter u_iter (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .grant_active      (grant_active[b]),
+        .grant_first       (grant_first[b]),
+        .grant_req         (grant_req[b]),
+        .grant_level_bit   (grant_level_bit[b]),
+        .grant_in_matched  (grant_in_matched[b]),
+        .grant_out_matched (grant_out_matched[b]),
+        .grant_ptr         (grant_ptr),
+        .accept_active     (accept_active[b]),
+        .accept_first      (accept_first[b]),
+        .accept_out_matched(accept_out_matched[b]),
+        .accept_ptr        (accept_ptr),
+        .accept_in_set     (accept_in_set[b]),
+        .accept_in_dest    (accept_in_dest[b]),
+        .accept_out_set    (accept_out_set[b]),
+        .grant_ptr_write   (grant_ptr_write[b]),
+        .grant_ptr_next    (grant_ptr_next[b]),
+        .accept_ptr_write  (accept_ptr_write[b]),
+        .accept_ptr_next   (accept_ptr_next[b])
+    );
+  end
+
+  // Only one bank runs an iteration-1 accept in any cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_ptr  <= '0;
+      accept_ptr <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        for (int unsigned b = 0; b < BANKS; b++) begin
+          if (grant_ptr_write[b][p]) begin
+            grant_ptr[p] <= grant_ptr_next[b][p];
+          end
+          if (accept_ptr_write[b][p]) begin
+            accept_ptr[p] <= accept_ptr_next[b][p];
+          end
+        end
+      end
+    end
+  end
+
+  // Completion pass
+  mcq_match_complete u_complete (
+      .clk            (clk),
+      .load_valid     (stage_valid[OFFSET_LOAD]),
+      .load_bank      (stage_number[OFFSET_LOAD][0]),
+      .load_start     (stage_number[OFFSET_LOAD][PORT_W-1:0]),
+      .load_req       (load_req),
+      .run_active     (complete_active),
+      .run_block      (complete_block),
+      .run_in_matched (complete_in_matched),
+      .run_out_matched(complete_out_matched),
+      .run_in_set     (complete_in_set),
+      .run_in_dest    (complete_in_dest),
+      .run_out_set    (complete_out_set)
+  );
+
+  // Late multicast fill, offered the ports still free after the last block
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_in_free  <= '0;
+      late_out_free <= '0;
+    end else begin
+      late_in_free  <= '0;
+      late_out_free <= '0;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (complete_active[b] && (complete_block[b] == BLOCK_W'(BLOCKS - 1))) begin
+          late_in_free  <= ~(complete_in_matched[b] | complete_in_set[b]);
+          late_out_free <= ~(complete_out_matched[b] | complete_out_set[b]);
+        end
+      end
+    end
+  end
+
+  assign mcast.late_valid    = stage_valid[OFFSET_LATE];
+  assign mcast.late_slot     = stage_number[OFFSET_LATE][INFLIGHT_W-1:0];
+  assign mcast.late_in_free  = late_in_free;
+  assign mcast.late_out_free = late_out_free;
+
+  // Issue, on plane A for even matching numbers
+  mcq_match_issue u_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .build      (stage_valid[OFFSET_BUILD]),
+      .build_plane(stage_number[OFFSET_BUILD][0]),
+      .uc_valid   (issue_uc_valid),
+      .uc_dest    (issue_uc_dest),
+      .mc_busy    (issue_mc_busy),
+      .mc_claim   (issue_mc_claim),
+      .mc_src     (issue_mc_src),
+      .mc_class   (issue_mc_class),
+      .req_class  (issue_class),
+      .issue_valid(issue.valid),
+      .issue_plane(issue.plane),
+      .by_output  (issue.by_output),
+      .by_input   (issue.by_input)
+  );
+
+endmodule

@@ -1,0 +1,478 @@
+// Assertions for mcq_match_engine. The checker keeps its own copy of every
+// snapshot and multicast claim by slot and checks each issue, the holds and
+// the multicast handshakes against them.
+module mcq_match_engine_chk
+  import mcq_pkg::*;
+#(
+    parameter  int unsigned MATCH_LATENCY = 14,
+    parameter  int unsigned OFFSET_EARLY  = 1,
+    parameter  int unsigned OFFSET_LATE   = 12,
+    parameter  int unsigned OFFSET_GRANT  = 3,
+    parameter  int unsigned BLOCKS        = 4,
+    localparam int unsigned BANKS         = 2,
+    localparam int unsigned NUMBER_W      = (PORT_W > INFLIGHT_W) ? PORT_W : INFLIGHT_W
+) (
+    input logic   clk,
+    input logic   rst_n,
+    input phase_t phase,
+
+    input logic                                                    snap_valid,
+    input logic   [   NUM_PORTS-1:0][NUM_PORTS-1:0]                req,
+    input class_t [   NUM_PORTS-1:0][NUM_PORTS-1:0]                req_class,
+    input logic   [MAX_INFLIGHT-1:0]                               hold_valid,
+    input logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold,
+    input class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_class,
+
+    input logic                        early_valid,
+    input logic       [INFLIGHT_W-1:0] early_slot,
+    input port_mask_t                  early_in_busy,
+    input port_mask_t                  early_out_claim,
+    input port_t      [ NUM_PORTS-1:0] early_out_src,
+    input class_t     [ NUM_PORTS-1:0] early_out_class,
+    input logic                        late_valid,
+    input logic       [INFLIGHT_W-1:0] late_slot,
+    input port_mask_t                  late_in_free,
+    input port_mask_t                  late_out_free,
+    input port_mask_t                  late_in_busy,
+    input port_mask_t                  late_out_claim,
+    input port_t      [ NUM_PORTS-1:0] late_out_src,
+    input class_t     [ NUM_PORTS-1:0] late_out_class,
+
+    input logic                       issue_valid,
+    input logic                       issue_plane,
+    input issue_out_t [NUM_PORTS-1:0] by_output,
+    input issue_in_t  [NUM_PORTS-1:0] by_input,
+
+    // Engine internals
+    input logic       [MATCH_LATENCY:1]               stage_valid,
+    input logic       [MATCH_LATENCY:1][NUMBER_W-1:0] stage_number,
+    input logic       [      BANKS-1:0]               accept_first,
+    input logic       [      BANKS-1:0]               accept_active,
+    input port_mask_t [      BANKS-1:0]               accept_in_set,
+    input port_mask_t [      BANKS-1:0]               accept_out_set,
+    input port_mask_t [      BANKS-1:0]               accept_out_matched,
+    input port_mask_t [      BANKS-1:0]               grant_ptr_write,
+    input port_mask_t [      BANKS-1:0]               accept_ptr_write,
+    input logic       [      BANKS-1:0]               complete_active,
+    input port_mask_t [      BANKS-1:0]               complete_in_set,
+    input port_mask_t [      BANKS-1:0]               complete_out_set,
+    input port_mask_t [      BANKS-1:0]               complete_in_matched,
+    input port_mask_t [      BANKS-1:0]               complete_out_matched
+);
+
+  localparam int unsigned MAX_STEPS = MATCH_LATENCY + 1;
+
+  // Own record of the matchings in flight
+  logic [INFLIGHT_W-1:0] number;
+  logic [MATCH_LATENCY:1] due;
+  logic [MATCH_LATENCY:1][INFLIGHT_W-1:0] due_slot;
+  logic [MAX_INFLIGHT-1:0] expect_hold_valid;
+  logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] shadow_req;
+  class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] shadow_class;
+  port_mask_t [MAX_INFLIGHT-1:0] shadow_busy;
+  class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] shadow_busy_class;
+  port_mask_t [MAX_INFLIGHT-1:0] shadow_claim;
+  port_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] shadow_src;
+  class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] shadow_claim_class;
+  logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] last_hold;
+  logic [MAX_INFLIGHT-1:0] last_hold_valid;
+  logic issued_two_ago;
+  logic issued_one_ago;
+  logic plane_two_ago;
+  logic plane_one_ago;
+
+  logic take;
+  logic [INFLIGHT_W-1:0] issue_slot;
+
+  assign take       = snap_valid && !phase[0];
+  assign issue_slot = due_slot[MATCH_LATENCY];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      number            <= '0;
+      due               <= '0;
+      due_slot          <= '0;
+      expect_hold_valid <= '0;
+      issued_two_ago    <= 1'b0;
+      issued_one_ago    <= 1'b0;
+      plane_two_ago     <= 1'b0;
+      plane_one_ago     <= 1'b0;
+      last_hold_valid   <= '0;
+    end else begin
+      if (!phase[0]) begin
+        number <= number + 1'b1;
+      end
+      due      <= {due[MATCH_LATENCY-1:1], take};
+      due_slot <= {due_slot[MATCH_LATENCY-1:1], number};
+      if (take) begin
+        expect_hold_valid[number] <= 1'b1;
+      end
+      if (due[MATCH_LATENCY]) begin
+        expect_hold_valid[issue_slot] <= 1'b0;
+      end
+      issued_two_ago  <= issued_one_ago;
+      issued_one_ago  <= issue_valid;
+      plane_two_ago   <= plane_one_ago;
+      plane_one_ago   <= issue_plane;
+      last_hold_valid <= hold_valid;
+    end
+  end
+
+  // Snapshot and claim records
+  always_ff @(posedge clk) begin
+    last_hold <= hold;
+    if (take) begin
+      shadow_req[number]   <= req;
+      shadow_class[number] <= req_class;
+      shadow_busy[number]  <= '0;
+      shadow_claim[number] <= '0;
+    end
+    if (early_valid) begin
+      shadow_busy[early_slot]  <= early_in_busy;
+      shadow_claim[early_slot] <= early_out_claim;
+      for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+        if (early_out_claim[j]) begin
+          shadow_src[early_slot][j]                       <= early_out_src[j];
+          shadow_claim_class[early_slot][j]               <= early_out_class[j];
+          shadow_busy_class[early_slot][early_out_src[j]] <= early_out_class[j];
+        end
+      end
+    end
+    if (late_valid) begin
+      shadow_busy[late_slot]  <= shadow_busy[late_slot] | late_in_busy;
+      shadow_claim[late_slot] <= shadow_claim[late_slot] | late_out_claim;
+      for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+        if (late_out_claim[j]) begin
+          shadow_src[late_slot][j]                      <= late_out_src[j];
+          shadow_claim_class[late_slot][j]              <= late_out_class[j];
+          shadow_busy_class[late_slot][late_out_src[j]] <= late_out_class[j];
+        end
+      end
+    end
+  end
+
+  // Issue against the records
+  logic issue_pairs_requested;
+  logic issue_views_agree;
+  logic issue_claims_kept;
+  logic issue_maximal;
+  logic issue_pairs_held;
+
+  always_comb begin
+    issue_pairs_requested = 1'b1;
+    issue_views_agree     = 1'b1;
+    issue_claims_kept     = 1'b1;
+    issue_maximal         = 1'b1;
+    issue_pairs_held      = 1'b1;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      if (by_input[i].valid && !by_input[i].mcast) begin
+        if (!shadow_req[issue_slot][i][by_input[i].dest] ||
+            by_input[i].tclass != shadow_class[issue_slot][i][by_input[i].dest]) begin
+          issue_pairs_requested = 1'b0;
+        end
+        if (!by_output[by_input[i].dest].valid || by_output[by_input[i].dest].mcast ||
+            by_output[by_input[i].dest].src != port_t'(i) ||
+            by_output[by_input[i].dest].tclass != by_input[i].tclass) begin
+          issue_views_agree = 1'b0;
+        end
+        if (!hold[issue_slot][i][by_input[i].dest]) begin
+          issue_pairs_held = 1'b0;
+        end
+      end
+      if (shadow_busy[issue_slot][i]) begin
+        if (!by_input[i].valid || !by_input[i].mcast ||
+            by_input[i].tclass != shadow_busy_class[issue_slot][i]) begin
+          issue_claims_kept = 1'b0;
+        end
+      end else if (by_input[i].valid && by_input[i].mcast) begin
+        issue_claims_kept = 1'b0;
+      end
+    end
+    for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+      if (shadow_claim[issue_slot][j]) begin
+        if (!by_output[j].valid || !by_output[j].mcast ||
+            by_output[j].src != shadow_src[issue_slot][j] ||
+            by_output[j].tclass != shadow_claim_class[issue_slot][j]) begin
+          issue_claims_kept = 1'b0;
+        end
+      end else if (by_output[j].valid) begin
+        if (by_output[j].mcast || !by_input[by_output[j].src].valid ||
+            by_input[by_output[j].src].mcast ||
+            by_input[by_output[j].src].dest != port_t'(j)) begin
+          issue_views_agree = 1'b0;
+        end
+      end
+    end
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+        if (shadow_req[issue_slot][i][j] && !by_input[i].valid && !by_output[j].valid) begin
+          issue_maximal = 1'b0;
+        end
+      end
+    end
+  end
+
+  issue_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid == due[MATCH_LATENCY])
+  else
+    $error(
+        "mcq_match_engine: issue.valid %0b, snapshot %0d cycles ago %0b",
+        issue_valid,
+        MATCH_LATENCY,
+        due[MATCH_LATENCY]
+    );
+
+  issue_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_valid |-> phase == (issue_plane ? ISSUE_PHASE_B : ISSUE_PHASE_A))
+  else $error("mcq_match_engine: plane %0b issued on phase %0d", issue_plane, phase);
+
+  issue_planes_alternate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_valid && issued_two_ago |-> issue_plane != plane_two_ago)
+  else $error("mcq_match_engine: two consecutive matchings on plane %0b", issue_plane);
+
+  issue_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !issue_valid |-> by_output == '0 && by_input == '0)
+  else $error("mcq_match_engine: issue entries without issue.valid");
+
+  issue_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> issue_pairs_requested)
+  else
+    $error(
+        "mcq_match_engine: slot %0d issued a pair that is not a request of its snapshot", issue_slot
+    );
+
+  issue_one_to_one :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> issue_views_agree)
+  else $error("mcq_match_engine: slot %0d uses a port twice or its views disagree", issue_slot);
+
+  issue_multicast :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> issue_claims_kept)
+  else $error("mcq_match_engine: slot %0d issue differs from its multicast claims", issue_slot);
+
+  issue_maximality :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> issue_maximal)
+  else $error("mcq_match_engine: slot %0d left a request with both ends free", issue_slot);
+
+  issue_held :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> issue_pairs_held)
+  else $error("mcq_match_engine: slot %0d issued a pair it does not hold", issue_slot);
+
+  // Snapshots and stage handshakes
+  snapshot_even :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_valid |-> !phase[0])
+  else $error("mcq_match_engine: snapshot on odd phase %0d", phase);
+
+  early_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    early_valid == due[OFFSET_EARLY] && (!early_valid || early_slot == due_slot[OFFSET_EARLY]))
+  else $error("mcq_match_engine: early allocation out of step");
+
+  late_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    late_valid == due[OFFSET_LATE] && (!late_valid || late_slot == due_slot[OFFSET_LATE]))
+  else $error("mcq_match_engine: late fill out of step");
+
+  early_late_parity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!early_valid || phase[0]) && (!late_valid || !phase[0]))
+  else $error("mcq_match_engine: early allocation or late fill on the wrong parity");
+
+  // Holds
+  logic holds_in_snapshot;
+  logic holds_shrink;
+  logic hold_classes;
+
+  always_comb begin
+    holds_in_snapshot = 1'b1;
+    holds_shrink      = 1'b1;
+    hold_classes      = 1'b1;
+    for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
+      if (!hold_valid[k] && hold[k] != '0) begin
+        holds_in_snapshot = 1'b0;
+      end
+      if (hold_valid[k] && (hold[k] & ~shadow_req[k]) != '0) begin
+        holds_in_snapshot = 1'b0;
+      end
+      if (hold_valid[k] && last_hold_valid[k] && (hold[k] & ~last_hold[k]) != '0) begin
+        holds_shrink = 1'b0;
+      end
+      if (hold_valid[k] && hold_class[k] != shadow_class[k]) begin
+        hold_classes = 1'b0;
+      end
+    end
+  end
+
+  hold_valid_span :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid == expect_hold_valid)
+  else $error("mcq_match_engine: hold_valid %b, expected %b", hold_valid, expect_hold_valid);
+
+  hold_within_snapshot :
+  assert property (@(posedge clk) disable iff (!rst_n) holds_in_snapshot)
+  else $error("mcq_match_engine: a hold outside its snapshot or its flight");
+
+  hold_only_shrinks :
+  assert property (@(posedge clk) disable iff (!rst_n) holds_shrink)
+  else $error("mcq_match_engine: a hold grew during its flight");
+
+  hold_class_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_classes)
+  else $error("mcq_match_engine: hold_class differs from the snapshot");
+
+  // Multicast replies: an input is busy exactly when it claims, all claims
+  // of one input carry one class, and late claims take free ports only
+  logic early_reply_ok;
+  logic late_reply_ok;
+
+  always_comb begin
+    early_reply_ok = 1'b1;
+    late_reply_ok  = 1'b1;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      logic   has_early;
+      logic   has_late;
+      class_t early_first;
+      class_t late_first;
+      has_early   = 1'b0;
+      has_late    = 1'b0;
+      early_first = '0;
+      late_first  = shadow_busy_class[late_slot][i];
+      for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+        if (early_out_claim[j] && early_out_src[j] == port_t'(i)) begin
+          if (has_early && early_out_class[j] != early_first) begin
+            early_reply_ok = 1'b0;
+          end
+          has_early   = 1'b1;
+          early_first = early_out_class[j];
+        end
+        if (late_out_claim[j] && late_out_src[j] == port_t'(i)) begin
+          if ((has_late || shadow_busy[late_slot][i]) && late_out_class[j] != late_first) begin
+            late_reply_ok = 1'b0;
+          end
+          if (!late_in_busy[i]) begin
+            late_reply_ok = 1'b0;
+          end
+          has_late   = 1'b1;
+          late_first = late_out_class[j];
+        end
+      end
+      if (early_in_busy[i] != has_early) begin
+        early_reply_ok = 1'b0;
+      end
+      if (late_in_busy[i] && !has_late && !shadow_busy[late_slot][i]) begin
+        late_reply_ok = 1'b0;
+      end
+      if (late_in_busy[i] && !late_in_free[i] && !shadow_busy[late_slot][i]) begin
+        late_reply_ok = 1'b0;
+      end
+    end
+    for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+      if (late_out_claim[j] && !late_out_free[j]) begin
+        late_reply_ok = 1'b0;
+      end
+    end
+  end
+
+  early_reply :
+  assert property (@(posedge clk) disable iff (!rst_n) early_valid |-> early_reply_ok)
+  else
+    $error("mcq_match_engine: early claims without a busy input, or a busy input without claims");
+
+  late_reply :
+  assert property (@(posedge clk) disable iff (!rst_n) late_valid |-> late_reply_ok)
+  else $error("mcq_match_engine: late claims on ports that are not free");
+
+  // One arbitration step per arbiter and cycle: each bank serves one grant
+  // step, one accept step and one completion block at most
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic [MAX_STEPS-1:0] grant_users;
+    logic [MAX_STEPS-1:0] accept_users;
+    logic [MAX_STEPS-1:0] complete_users;
+
+    always_comb begin
+      grant_users    = '0;
+      accept_users   = '0;
+      complete_users = '0;
+      for (int unsigned d = 1; d <= MATCH_LATENCY; d++) begin
+        if (stage_valid[d] && stage_number[d][0] == 1'(b)) begin
+          if (d >= OFFSET_GRANT && d < OFFSET_GRANT + ITER_MAX) begin
+            grant_users[d] = 1'b1;
+          end
+          if (d > OFFSET_GRANT && d <= OFFSET_GRANT + ITER_MAX) begin
+            accept_users[d] = 1'b1;
+          end
+          if (d > OFFSET_GRANT + ITER_MAX && d <= OFFSET_GRANT + ITER_MAX + BLOCKS) begin
+            complete_users[d] = 1'b1;
+          end
+        end
+      end
+    end
+
+    bank_one_step :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        grant_users
+    ) && $onehot0(
+        accept_users
+    ) && $onehot0(
+        complete_users
+    ))
+    else $error("mcq_match_engine: bank %0d serves two matchings in one step", b);
+
+    pointers_on_first_accept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (grant_ptr_write[b] != '0 || accept_ptr_write[b] != '0) |->
+          accept_first[b] && accept_active[b])
+    else $error("mcq_match_engine: bank %0d moved a pointer outside iteration 1", b);
+
+    accept_one_to_one :
+    assert property (@(posedge clk) disable iff (!rst_n) $countones(
+        accept_in_set[b]
+    ) == $countones(
+        accept_out_set[b]
+    ) && (accept_out_set[b] & accept_out_matched[b]) == '0)
+    else $error("mcq_match_engine: bank %0d accept step took a matched or shared output", b);
+
+    complete_free_only :
+    assert property (@(posedge clk) disable iff (!rst_n) $countones(
+        complete_in_set[b]
+    ) == $countones(
+        complete_out_set[b]
+    ) && (complete_in_set[b] & complete_in_matched[b]) == '0 &&
+        (complete_out_set[b] & complete_out_matched[b]) == '0)
+    else $error("mcq_match_engine: bank %0d completion took a matched port", b);
+  end
+
+  // Every stage writes the state of its own slot, so two matchings in flight
+  // must never share one
+  logic slots_distinct;
+
+  always_comb begin
+    slots_distinct = 1'b1;
+    for (int unsigned d = 1; d <= MATCH_LATENCY; d++) begin
+      for (int unsigned e = d + 1; e <= MATCH_LATENCY; e++) begin
+        if (stage_valid[d] && stage_valid[e] &&
+            stage_number[d][INFLIGHT_W-1:0] == stage_number[e][INFLIGHT_W-1:0]) begin
+          slots_distinct = 1'b0;
+        end
+      end
+    end
+  end
+
+  slot_per_matching :
+  assert property (@(posedge clk) disable iff (!rst_n) slots_distinct)
+  else $error("mcq_match_engine: two matchings in flight share a slot");
+
+  pointer_writer_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((grant_ptr_write[0] | accept_ptr_write[0]) == '0) ||
+        ((grant_ptr_write[1] | accept_ptr_write[1]) == '0))
+  else $error("mcq_match_engine: both banks moved pointers in one cycle");
+
+  complete_needs_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (complete_active[0] || complete_in_set[0] == '0) &&
+        (complete_active[1] || complete_in_set[1] == '0))
+  else $error("mcq_match_engine: completion matched while idle");
+
+endmodule

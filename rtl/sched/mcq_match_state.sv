@@ -1,0 +1,209 @@
+// Per-slot state of the matchings in flight: unicast matches by input,
+// multicast claims by output, the matched outputs, and the holds that request
+// aggregation reads. Every stage reads and writes its own slot in place, so a
+// hold always follows the registered state of its matching. Slot k belongs to
+// bank k mod 2, and only that bank's accept and completion steps write it.
+module mcq_match_state
+  import mcq_pkg::*;
+#(
+    localparam int unsigned BANKS   = 2,
+    localparam int unsigned INDEX_W = INFLIGHT_W - 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // A snapshot opens its slot and the issue closes it
+    input logic                  open,
+    input logic [INFLIGHT_W-1:0] open_slot,
+    input logic                  close,
+    input logic [INFLIGHT_W-1:0] close_slot,
+
+    // Early multicast claims
+    input logic                        early_write,
+    input logic       [INFLIGHT_W-1:0] early_slot,
+    input port_mask_t                  early_in_busy,
+    input port_mask_t                  early_out_claim,
+    input port_t      [ NUM_PORTS-1:0] early_out_src,
+    input class_t     [ NUM_PORTS-1:0] early_out_class,
+
+    // Late multicast claims
+    input logic                        late_write,
+    input logic       [INFLIGHT_W-1:0] late_slot,
+    input port_mask_t                  late_in_busy,
+    input port_mask_t                  late_out_claim,
+    input port_t      [ NUM_PORTS-1:0] late_out_src,
+    input class_t     [ NUM_PORTS-1:0] late_out_class,
+
+    // Grant steps read the matched inputs and outputs
+    input  logic       [BANKS-1:0][INDEX_W-1:0] grant_index,
+    output port_mask_t [BANKS-1:0]              grant_in_matched,
+    output port_mask_t [BANKS-1:0]              grant_out_matched,
+
+    // Accept steps
+    input  logic       [BANKS-1:0]                accept_write,
+    input  logic       [BANKS-1:0][  INDEX_W-1:0] accept_index,
+    input  port_mask_t [BANKS-1:0]                accept_in_set,
+    input  port_t      [BANKS-1:0][NUM_PORTS-1:0] accept_in_dest,
+    input  port_mask_t [BANKS-1:0]                accept_out_set,
+    output port_mask_t [BANKS-1:0]                accept_out_matched,
+
+    // Completion blocks
+    input  logic       [BANKS-1:0]                complete_write,
+    input  logic       [BANKS-1:0][  INDEX_W-1:0] complete_index,
+    input  port_mask_t [BANKS-1:0]                complete_in_set,
+    input  port_t      [BANKS-1:0][NUM_PORTS-1:0] complete_in_dest,
+    input  port_mask_t [BANKS-1:0]                complete_out_set,
+    output port_mask_t [BANKS-1:0]                complete_in_matched,
+    output port_mask_t [BANKS-1:0]                complete_out_matched,
+
+    // Issue
+    input  logic       [INFLIGHT_W-1:0] issue_slot,
+    output port_mask_t                  issue_uc_valid,
+    output port_t      [ NUM_PORTS-1:0] issue_uc_dest,
+    output port_mask_t                  issue_mc_busy,
+    output port_mask_t                  issue_mc_claim,
+    output port_t      [ NUM_PORTS-1:0] issue_mc_src,
+    output class_t     [ NUM_PORTS-1:0] issue_mc_class,
+
+    // Holds
+    input  logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] req,
+    output logic [MAX_INFLIGHT-1:0]                               hold_valid,
+    output logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold
+);
+
+  // Control state
+  port_mask_t [MAX_INFLIGHT-1:0]                uc_valid;
+  port_mask_t [MAX_INFLIGHT-1:0]                mc_busy;
+  port_mask_t [MAX_INFLIGHT-1:0]                mc_claim;
+  port_mask_t [MAX_INFLIGHT-1:0]                out_matched;
+  port_mask_t [MAX_INFLIGHT-1:0]                in_matched;
+
+  // Match data, read only under the valid bits above
+  port_t      [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] uc_dest;
+  port_t      [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] mc_src;
+  class_t     [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] mc_class;
+
+  for (genvar k = 0; k < MAX_INFLIGHT; k++) begin : g_slot
+    localparam int unsigned BANK = k % BANKS;
+    localparam logic [INDEX_W-1:0] INDEX = INDEX_W'(k / BANKS);
+
+    logic       opened;
+    logic       closed;
+    logic       early_hit;
+    logic       late_hit;
+    logic       accept_hit;
+    logic       complete_hit;
+    port_mask_t uc_set;
+    port_mask_t out_set;
+
+    assign opened       = open && (open_slot == INFLIGHT_W'(k));
+    assign closed       = close && (close_slot == INFLIGHT_W'(k));
+    assign early_hit    = early_write && (early_slot == INFLIGHT_W'(k));
+    assign late_hit     = late_write && (late_slot == INFLIGHT_W'(k));
+    assign accept_hit   = accept_write[BANK] && (accept_index[BANK] == INDEX);
+    assign complete_hit = complete_write[BANK] && (complete_index[BANK] == INDEX);
+
+    // Unicast matches of this cycle
+    always_comb begin
+      uc_set  = '0;
+      out_set = '0;
+      if (accept_hit) begin
+        uc_set  = accept_in_set[BANK];
+        out_set = accept_out_set[BANK];
+      end else if (complete_hit) begin
+        uc_set  = complete_in_set[BANK];
+        out_set = complete_out_set[BANK];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        hold_valid[k]  <= 1'b0;
+        uc_valid[k]    <= '0;
+        mc_busy[k]     <= '0;
+        mc_claim[k]    <= '0;
+        out_matched[k] <= '0;
+      end else begin
+        if (opened) begin
+          hold_valid[k] <= 1'b1;
+        end else if (closed) begin
+          hold_valid[k] <= 1'b0;
+        end
+
+        if (opened) begin
+          uc_valid[k]    <= '0;
+          mc_busy[k]     <= '0;
+          mc_claim[k]    <= '0;
+          out_matched[k] <= '0;
+        end else if (early_hit) begin
+          mc_busy[k]     <= early_in_busy;
+          mc_claim[k]    <= early_out_claim;
+          out_matched[k] <= early_out_claim;
+        end else if (late_hit) begin
+          mc_busy[k]     <= mc_busy[k] | late_in_busy;
+          mc_claim[k]    <= mc_claim[k] | late_out_claim;
+          out_matched[k] <= out_matched[k] | late_out_claim;
+        end else begin
+          uc_valid[k]    <= uc_valid[k] | uc_set;
+          out_matched[k] <= out_matched[k] | out_set;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        if (accept_hit && accept_in_set[BANK][i]) begin
+          uc_dest[k][i] <= accept_in_dest[BANK][i];
+        end else if (complete_hit && complete_in_set[BANK][i]) begin
+          uc_dest[k][i] <= complete_in_dest[BANK][i];
+        end
+      end
+      for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+        if (early_hit && early_out_claim[j]) begin
+          mc_src[k][j]   <= early_out_src[j];
+          mc_class[k][j] <= early_out_class[j];
+        end else if (late_hit && late_out_claim[j]) begin
+          mc_src[k][j]   <= late_out_src[j];
+          mc_class[k][j] <= late_out_class[j];
+        end
+      end
+    end
+
+    assign in_matched[k] = uc_valid[k] | mc_busy[k];
+
+    // A slot holds a request while it has matched it, or while neither end
+    // is matched yet
+    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_hold
+      port_mask_t matched_row;
+      port_mask_t free_row;
+
+      assign matched_row = uc_valid[k][i] ? (port_mask_t'(1) << uc_dest[k][i]) : '0;
+      assign free_row    = in_matched[k][i] ? '0 : ~out_matched[k];
+      assign hold[k][i]  = req[k][i] & (matched_row | free_row) & {NUM_PORTS{hold_valid[k]}};
+    end
+  end
+
+  // Views of each bank's slots
+  for (genvar b = 0; b < BANKS; b++) begin : g_view
+    logic [INFLIGHT_W-1:0] grant_slot;
+    logic [INFLIGHT_W-1:0] accept_slot;
+    logic [INFLIGHT_W-1:0] complete_slot;
+
+    assign grant_slot              = {grant_index[b], 1'(b)};
+    assign accept_slot             = {accept_index[b], 1'(b)};
+    assign complete_slot           = {complete_index[b], 1'(b)};
+    assign grant_in_matched[b]     = in_matched[grant_slot];
+    assign grant_out_matched[b]    = out_matched[grant_slot];
+    assign accept_out_matched[b]   = out_matched[accept_slot];
+    assign complete_in_matched[b]  = in_matched[complete_slot];
+    assign complete_out_matched[b] = out_matched[complete_slot];
+  end
+
+  assign issue_uc_valid = uc_valid[issue_slot];
+  assign issue_uc_dest  = uc_dest[issue_slot];
+  assign issue_mc_busy  = mc_busy[issue_slot];
+  assign issue_mc_claim = mc_claim[issue_slot];
+  assign issue_mc_src   = mc_src[issue_slot];
+  assign issue_mc_class = mc_class[issue_slot];
+
+endmodule

@@ -1,0 +1,71 @@
+// Snapshot store of the matching engine. Requests and classes are kept per
+// in-flight slot for the whole flight. The grant steps read requests and level
+// bit planes by output from a second store of four copies only, because the
+// last grant step of a matching runs six cycles after its snapshot.
+module mcq_match_store
+  import mcq_pkg::*;
+#(
+    localparam int unsigned BANKS  = 2,
+    localparam int unsigned COPIES = 4
+) (
+    input logic clk,
+
+    // Snapshot write, by input and by output
+    input logic                                       write,
+    input logic       [INFLIGHT_W-1:0]                write_slot,
+    input logic       [ NUM_PORTS-1:0][NUM_PORTS-1:0] write_req,
+    input class_t     [ NUM_PORTS-1:0][NUM_PORTS-1:0] write_class,
+    input port_mask_t [ NUM_PORTS-1:0]                write_column,
+    input port_mask_t [ NUM_PORTS-1:0][  LEVEL_W-1:0] write_level_bit,
+
+    // Every slot, for the holds
+    output logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] req,
+    output class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] tclass,
+
+    // Grant steps of each bank, by copy within the bank
+    input  logic       [BANKS-1:0]                             grant_copy,
+    output port_mask_t [BANKS-1:0][NUM_PORTS-1:0]              grant_req,
+    output port_mask_t [BANKS-1:0][NUM_PORTS-1:0][LEVEL_W-1:0] grant_level_bit,
+
+    // Completion load
+    input  logic [INFLIGHT_W-1:0]                load_slot,
+    output logic [ NUM_PORTS-1:0][NUM_PORTS-1:0] load_req,
+
+    // Issue
+    input  logic   [INFLIGHT_W-1:0]                issue_slot,
+    output class_t [ NUM_PORTS-1:0][NUM_PORTS-1:0] issue_class
+);
+
+  localparam int unsigned COPY_W = $clog2(COPIES);
+
+  if (COPIES != 2 * BANKS) begin : g_copies_check
+    $error("mcq_match_store: %0d copies for %0d banks", COPIES, BANKS);
+  end
+
+  port_mask_t [COPIES-1:0][NUM_PORTS-1:0]              columns;
+  port_mask_t [COPIES-1:0][NUM_PORTS-1:0][LEVEL_W-1:0] level_bits;
+
+  // Written once per matching and never reset, because every read is of a
+  // slot that a snapshot has written
+  always_ff @(posedge clk) begin
+    if (write) begin
+      req[write_slot]                    <= write_req;
+      tclass[write_slot]                 <= write_class;
+      columns[write_slot[COPY_W-1:0]]    <= write_column;
+      level_bits[write_slot[COPY_W-1:0]] <= write_level_bit;
+    end
+  end
+
+  // A bank only sees slots of its own parity
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic [COPY_W-1:0] copy;
+
+    assign copy               = {grant_copy[b], 1'(b)};
+    assign grant_req[b]       = columns[copy];
+    assign grant_level_bit[b] = level_bits[copy];
+  end
+
+  assign load_req    = req[load_slot];
+  assign issue_class = tclass[issue_slot];
+
+endmodule
