@@ -238,7 +238,7 @@ framed, and a framing error among them is counted too.
    * - 5
      - lossy cell refused by admission
      - ``CONGESTION_DROPS`` of the port and class
-     - none
+     - on ``rx_vc``
    * - 6
      - lossless cell with no reserve left (the sender overran its credits)
      - ``PROTOCOL_ERRORS`` of the port, interrupt ``PROTOCOL_ERROR``
@@ -260,7 +260,8 @@ taken while ``port_up`` was high completes normally even if ``port_up`` falls
 before its last beat.
 
 Data errors found in the switch's memories are corrected when a single bit is
-wrong and counted in ``ECC_CORRECTED``. A cell with an uncorrectable data
+wrong and counted in ``ECC_CORRECTED``, once per beat read (input buffer or
+output queue) or pointer read in which any lane was corrected. A cell with an uncorrectable data
 error is dropped at the output queue (``OQ_POISON_DROPS``) or, if the error is
 found in the output queue itself, at the egress before its first beat is sent
 (``EGRESS_POISON_DROPS``), so a corrupted cell never leaves the switch.

@@ -1,0 +1,1600 @@
+// Input buffer and admission testbench: cells in, matchings out, against a reference queue model
+module mcq_ingress_buffer_tb;
+  import mcq_pkg::*;
+  import mcq_unit_random_pkg::*;
+
+  // Ends a failing run with a non-zero exit status
+  import "DPI-C" function void exit(int code);
+
+  localparam port_t PORT = port_t'(NUM_PORTS / 2 + 1);
+  localparam int unsigned SHARED_CELLS = IB_CELLS - IB_SPARE;
+  localparam int unsigned HISTORY_CYCLES = 64;
+  localparam int unsigned WINDOW = 4;
+
+  typedef enum int {
+    CELL_RECEIVING,
+    CELL_KILLED,
+    CELL_REFUSED,
+    CELL_ADMITTED,
+    CELL_QUEUED,
+    CELL_ISSUED,
+    CELL_DONE
+  } cell_state_e;
+
+  typedef enum int {
+    EV_ADMIT,
+    EV_RELEASE,
+    EV_FREE,
+    EV_COMMIT,
+    EV_ISSUE,
+    EV_LOST
+  } event_kind_e;
+
+  typedef struct {
+    int unsigned                  id;
+    cell_info_t                   info;
+    queue_t                       queue_index;
+    bit                           credit_owed;
+    logic [BEATS-1:0][DATA_W-1:0] data;
+    longint                       sop_cycle;
+    longint                       eop_cycle;
+    int unsigned                  epoch;
+    cell_state_e                  state;
+  } cell_t;
+
+  typedef struct {
+    longint      cycle;
+    int unsigned id;
+    event_kind_e kind;
+    class_t      tclass;
+    queue_t      queue_index;
+    bit          lossless;
+  } history_t;
+
+  typedef struct {
+    longint      cycle;
+    int unsigned id;
+    int unsigned beat;
+    bit          corrupt;
+  } expect_beat_t;
+
+  // One exact threshold case: exponents, target output (or any), cells stored
+  typedef struct {
+    int alpha;
+    int beta;
+    int dest;
+    int stored;
+  } threshold_round_t;
+
+  // Traffic profile of a test phase
+  typedef struct {
+    bit          send;
+    int unsigned idle_percent;
+    int unsigned gap_percent;
+    int unsigned abort_percent;
+    int unsigned mcast_percent;
+    int unsigned drop_credit_percent;
+    int unsigned overrun_percent;
+    bit          issue;
+    int unsigned issue_percent;
+    int          dest_focus;
+    int          class_focus;
+    int          issue_focus;
+    bit          sweep;
+  } profile_t;
+
+  // DUT and its links
+  logic   clk;
+  logic   rst_n;
+  phase_t phase;
+  logic   rx_credit_valid;
+  class_t rx_credit_vc;
+
+  mcq_cfg_if cfg ();
+  mcq_cell_if rx_cell ();
+  mcq_admit_if admit ();
+  mcq_issue_if issue ();
+  mcq_sched_count_if count ();
+  mcq_beat_if readout ();
+  mcq_event_if events ();
+
+  assign events.ingress = '0;
+  assign events.oq      = '0;
+  assign events.egress  = '0;
+
+  mcq_slot_timer u_slot_timer (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .phase(phase)
+  );
+
+  mcq_admission u_admission (
+      .clk            (clk),
+      .port_id        (PORT),
+      .rst_n          (rst_n),
+      .cfg            (cfg.unit),
+      .rx_cell        (rx_cell.sink),
+      .admit          (admit.admission),
+      .rx_credit_valid(rx_credit_valid),
+      .rx_credit_vc   (rx_credit_vc),
+      .events         (events.admission_unit)
+  );
+
+  mcq_ingress_buffer u_buffer (
+      .clk    (clk),
+      .port_id(PORT),
+      .rst_n  (rst_n),
+      .phase  (phase),
+      .cfg    (cfg.unit),
+      .rx_cell(rx_cell.sink),
+      .admit  (admit.buffer),
+      .issue  (issue.sink),
+      .count  (count.buffer),
+      .readout(readout.src),
+      .events (events.buffer_unit)
+  );
+
+  // Run control
+  string                             test;
+  string                             seed_name;
+  // Advanced through next_random, which Verilator does not count as a use
+  /* verilator lint_off UNUSEDSIGNAL */
+  longint unsigned                   rng;
+  /* verilator lint_on UNUSEDSIGNAL */
+  int unsigned                       run_cycles;
+  longint                            cycle;
+  bit                                passed;
+  bit                                in_reset;
+
+  // Configuration as the model sees it
+  class_cfg_t      [NUM_CLASSES-1:0] class_cfg;
+  class_mask_t                       class_enable;
+  bit                                port_up;
+  int unsigned                       epoch;
+
+  // Stimulus
+  profile_t                          profile;
+  bit                                drv_active;
+  int unsigned                       drv_id;
+  int unsigned                       drv_beat;
+  int unsigned                       drv_gap;
+  int unsigned                       drv_abort_after;
+  bit                                drv_abort_with_sop;
+  int unsigned                       idle_left;
+  int unsigned                       next_id;
+  int unsigned                       sweep_next;
+  int                                balance               [NUM_CLASSES];
+
+  // What was driven in the cycle being checked
+  bit                                drove_sop;
+  int unsigned                       drove_sop_id;
+  bit                                drove_beat;
+  int unsigned                       drove_beat_id;
+  int unsigned                       drove_beat_index;
+  bit                                drove_abort;
+  int unsigned                       drove_abort_id;
+  bit                                drove_drop;
+  class_t                            drove_drop_vc;
+
+  // Reference model
+  cell_t                             cells                 [int unsigned];
+  int unsigned                       voq_cells             [ NUM_QUEUES]  [$];
+  int                                len_model             [ NUM_QUEUES];
+  int                                admitted_len          [ NUM_QUEUES];
+  int                                sched                 [    NUM_VOQ];
+  int                                occ_model             [NUM_CLASSES];
+  int                                lossy_model;
+  int                                lost_model;
+  history_t                          history               [          $];
+  int unsigned                       sop_order             [          $];
+  int unsigned                       commit_order          [          $];
+  int unsigned                       decision_checks       [          $];
+  expect_beat_t                      expect_plane          [          2]  [$];
+  longint                            credits_expected      [NUM_CLASSES];
+  longint                            credits_received      [NUM_CLASSES];
+  bit                                last_verdict_valid;
+  bit                                last_verdict_admit;
+  bit                                last_verdict_lossless;
+  class_t                            last_verdict_class;
+
+  // Error injection and directed matchings
+  int                                corrupt_cell;
+  int                                corrupt_double_beat;
+  int                                forced_voq;
+  longint                            forced_cycle;
+  int unsigned                       forced_id;
+  int unsigned                       reset_left;
+  longint                            reset_end_cycle;
+  int unsigned                       sops_after_reset;
+  logic            [BEAT_CODE_W-1:0] forced_word;
+  logic            [ PTR_CODE_W-1:0] forced_pointer;
+  int unsigned                       ecc_corrected_seen;
+  int unsigned                       ecc_uncorrected_seen;
+  int unsigned                       ptr_corrected_seen;
+  int unsigned                       ptr_uncorrected_seen;
+
+  // Tallies
+  int unsigned                       cells_sent;
+  int unsigned                       cells_admitted;
+  int unsigned                       cells_refused;
+  int unsigned                       cells_aborted;
+  int unsigned                       cells_read;
+  int unsigned                       protocol_errors;
+  int unsigned                       congestion_drops;
+  int unsigned                       ambiguous_verdicts;
+  int unsigned                       drop_credits;
+  int unsigned                       same_voq_streak;
+  int unsigned                       max_streak;
+  int                                last_issue_voq;
+  int unsigned                       max_stored;
+
+  task automatic fail(string reason);
+    report_tallies();
+    $display("FAIL %s: %s (cycle %0d)", test_name(), reason, cycle);
+    exit(1);
+  endtask
+
+  function automatic void report_tallies();
+    $display(
+        "cells sent %0d admitted %0d refused %0d (congestion %0d protocol %0d, %0d near a boundary) aborted %0d read %0d",
+        cells_sent, cells_admitted, cells_refused, congestion_drops, protocol_errors,
+        ambiguous_verdicts, cells_aborted, cells_read);
+    $display("drop credits %0d, longest run of matchings on one VOQ %0d, most cells stored %0d",
+             drop_credits, max_streak, max_stored);
+  endfunction
+
+  function automatic string test_name();
+`ifdef MCQ_ASAP7_MACROS
+    return $sformatf("ingress_buffer_%s_p%0d_macros", test, NUM_PORTS);
+`else
+    return $sformatf("ingress_buffer_%s_p%0d", test, NUM_PORTS);
+`endif
+  endfunction
+
+  // Random helpers
+  function automatic int unsigned below(int unsigned limit);
+    return (limit == 0) ? 0 : int'(next_random(rng) % longint'(limit));
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return below(100) < percent;
+  endfunction
+
+  // Admission thresholds as the specification states them
+  function automatic int scaled(int free_cells, logic signed [EXP_W-1:0] exponent);
+    int shift;
+    shift = int'(exponent);
+    if (free_cells <= 0) return 0;
+    return (shift < 0) ? (free_cells >>> (-shift)) : (free_cells <<< shift);
+  endfunction
+
+  function automatic int pool_model();
+    int reserves;
+    reserves = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (class_cfg[c].lossless && class_enable[c]) reserves += int'(class_cfg[c].ll_credits);
+    end
+    return (reserves > SHARED_CELLS) ? 0 : SHARED_CELLS - reserves;
+  endfunction
+
+  function automatic int stored_cells();
+    int total;
+    total = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) total += occ_model[c];
+    return total;
+  endfunction
+
+  function automatic queue_t queue_of(logic mcast, port_t dest, class_t tclass);
+    return mcast ? queue_t'(NUM_VOQ) + queue_t'(tclass) : queue_t'(voq_index(dest, tclass));
+  endfunction
+
+  // Model history
+  function automatic void record(event_kind_e kind, int unsigned id, class_t tclass,
+                                 queue_t queue_index, bit lossless);
+    history_t item;
+    item.cycle = cycle;
+    item.id = id;
+    item.kind = kind;
+    item.tclass = tclass;
+    item.queue_index = queue_index;
+    item.lossless = lossless;
+    history.push_back(item);
+    case (kind)
+      EV_ADMIT: begin
+        occ_model[tclass]++;
+        admitted_len[queue_index]++;
+        if (!lossless) lossy_model++;
+      end
+      EV_RELEASE: begin
+        occ_model[tclass]--;
+        admitted_len[queue_index]--;
+        if (!lossless) lossy_model--;
+      end
+      EV_FREE: begin
+        occ_model[tclass]--;
+        if (!lossless) lossy_model--;
+      end
+      EV_COMMIT: len_model[queue_index]++;
+      EV_ISSUE: begin
+        len_model[queue_index]--;
+        admitted_len[queue_index]--;
+      end
+      EV_LOST:   lost_model++;
+      default:   ;
+    endcase
+  endfunction
+
+  // A cell counts in its queue's length for admission from its verdict until
+  // a matching takes it
+  function automatic int delta_len(history_t item, queue_t queue_index);
+    if (item.queue_index != queue_index) return 0;
+    if (item.kind == EV_ADMIT) return 1;
+    if (item.kind == EV_RELEASE || item.kind == EV_ISSUE) return -1;
+    return 0;
+  endfunction
+
+  function automatic int delta_occ(history_t item, class_t tclass);
+    if (item.tclass != tclass) return 0;
+    if (item.kind == EV_ADMIT) return 1;
+    if (item.kind == EV_RELEASE || item.kind == EV_FREE) return -1;
+    return 0;
+  endfunction
+
+  function automatic int delta_used(history_t item);
+    if (item.kind == EV_LOST) return 1;
+    if (item.lossless) return 0;
+    if (item.kind == EV_ADMIT) return 1;
+    if (item.kind == EV_RELEASE || item.kind == EV_FREE) return -1;
+    return 0;
+  endfunction
+
+  // Credits owed by a cell that ends now
+  function automatic void cell_ended(int unsigned id);
+    if (cells[id].credit_owed && port_up && cells[id].epoch == epoch) begin
+      credits_expected[cells[id].info.vc]++;
+    end
+  endfunction
+
+  // The verdict must be the one the rule gives, except where an event close to
+  // the first beat could fall on either side of the lookup.
+  task automatic check_decision(int unsigned id);
+    cell_t  record_of;
+    longint start;
+    int len_low, len_high, occ_low, occ_high, used_low, used_high;
+    int len_amb_low, len_amb_high, occ_amb_low, occ_amb_high, used_amb_low, used_amb_high;
+    int free_low, free_high;
+    bit possible, certain, admitted;
+    record_of = cells[id];
+    start = record_of.sop_cycle;
+    len_low = admitted_len[record_of.queue_index];
+    occ_low = occ_model[record_of.info.tclass];
+    used_low = lossy_model + lost_model;
+    len_amb_low = 0;
+    len_amb_high = 0;
+    occ_amb_low = 0;
+    occ_amb_high = 0;
+    used_amb_low = 0;
+    used_amb_high = 0;
+    foreach (history[k]) begin
+      int dl, doc, du;
+      history_t item;
+      item = history[k];
+      if (item.cycle < start - longint'(WINDOW)) continue;
+      dl  = delta_len(item, record_of.queue_index);
+      doc = delta_occ(item, record_of.info.tclass);
+      du  = delta_used(item);
+      len_low -= dl;
+      occ_low -= doc;
+      used_low -= du;
+      if (item.id == id || item.cycle > start + longint'(WINDOW)) continue;
+      if (item.kind == EV_ADMIT && item.cycle < start) begin
+        len_low += dl;
+        occ_low += doc;
+        used_low += du;
+        continue;
+      end
+      if (dl < 0) len_amb_low += dl;
+      else len_amb_high += dl;
+      if (doc < 0) occ_amb_low += doc;
+      else occ_amb_high += doc;
+      if (du < 0) used_amb_low += du;
+      else used_amb_high += du;
+    end
+    len_high  = len_low + len_amb_high;
+    len_low   = len_low + len_amb_low;
+    occ_high  = occ_low + occ_amb_high;
+    occ_low   = occ_low + occ_amb_low;
+    used_high = used_low + used_amb_high;
+    used_low  = used_low + used_amb_low;
+    free_low  = pool_model() - used_high;
+    free_high = pool_model() - used_low;
+
+    if (record_of.info.lossless) begin
+      possible = occ_low < int'(class_cfg[record_of.info.tclass].ll_credits);
+      certain  = occ_high < int'(class_cfg[record_of.info.tclass].ll_credits);
+    end else begin
+      possible = free_high > 0 &&
+          len_low < scaled(free_high, class_cfg[record_of.info.tclass].alpha_exp) &&
+          occ_low < scaled(free_high, class_cfg[record_of.info.tclass].beta_exp);
+      certain = free_low > 0 &&
+          len_high < scaled(free_low, class_cfg[record_of.info.tclass].alpha_exp) &&
+          occ_high < scaled(free_low, class_cfg[record_of.info.tclass].beta_exp);
+    end
+    admitted = record_of.state != CELL_REFUSED;
+    if (possible != certain) ambiguous_verdicts++;
+    if (admitted && !possible) begin
+      fail($sformatf(
+           "cell %0d admitted against the rule (queue %0d len %0d..%0d occ %0d..%0d free %0d..%0d)",
+           id,
+           record_of.queue_index,
+           len_low,
+           len_high,
+           occ_low,
+           occ_high,
+           free_low,
+           free_high
+           ));
+    end
+    if (!admitted && certain) begin
+      fail($sformatf(
+           "cell %0d refused against the rule (queue %0d len %0d..%0d occ %0d..%0d free %0d..%0d)",
+           id,
+           record_of.queue_index,
+           len_low,
+           len_high,
+           occ_low,
+           occ_high,
+           free_low,
+           free_high
+           ));
+    end
+  endtask
+
+  // Configuration
+  task automatic apply_config();
+    cfg.glb.class_enable <= class_enable;
+    cfg.glb.starter_qps <= 1'b0;
+    cfg.glb.iter_budget <= ITER_W'(ITER_MAX);
+    cfg.glb.mcast_weight <= '0;
+    cfg.glb.port_up_min <= '0;
+    cfg.cls <= class_cfg;
+  endtask
+
+  task automatic set_port_up(bit up);
+    port_mask_t mask;
+    mask = '1;
+    mask[PORT] = up;
+    cfg.port_up <= mask;
+    if (up && !port_up) begin
+      epoch++;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        credits_expected[c] = (class_cfg[c].lossless && class_enable[c])
+            ? longint'(class_cfg[c].ll_credits) : 0;
+        credits_received[c] = 0;
+      end
+    end
+    if (!up) begin
+      for (int c = 0; c < NUM_CLASSES; c++) balance[c] = 0;
+    end
+    port_up = up;
+  endtask
+
+  // Stimulus
+  function automatic bit vc_needs_credit(class_t vc);
+    return class_cfg[vc].lossless;
+  endfunction
+
+  function automatic int unsigned new_cell();
+    cell_t record_of;
+    class_t enabled_list[NUM_CLASSES];
+    int unsigned enabled_count;
+    record_of.id = next_id;
+    next_id += 1;
+    enabled_count = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (class_enable[c]) begin
+        enabled_list[enabled_count] = class_t'(c);
+        enabled_count += 1;
+      end
+    end
+    record_of.info = '0;
+    record_of.info.tclass = (profile.class_focus >= 0) ? class_t'(profile.class_focus)
+                                                  : enabled_list[below(enabled_count)];
+    record_of.info.mcast = chance(profile.mcast_percent);
+    record_of.info.dest = (profile.dest_focus >= 0) ? port_t'(profile.dest_focus) :
+        port_t'(below(NUM_PORTS));
+    // A sweep walks every VOQ in turn
+    if (profile.sweep) begin
+      record_of.info.dest   = port_t'((sweep_next / NUM_CLASSES) % NUM_PORTS);
+      record_of.info.tclass = class_t'(sweep_next % NUM_CLASSES);
+      record_of.info.mcast  = 1'b0;
+      sweep_next++;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) record_of.info.fanout[p] = chance(50);
+    record_of.info.lossless = class_cfg[record_of.info.tclass].lossless;
+    // A lossless class is charged on its own credit class, a lossy one mostly
+    // on its own and sometimes on any
+    record_of.info.vc = (record_of.info.lossless || chance(80)) ? record_of.info.tclass :
+        class_t'(below(NUM_CLASSES));
+    record_of.queue_index =
+        queue_of(record_of.info.mcast, record_of.info.dest, record_of.info.tclass);
+    record_of.credit_owed = class_cfg[record_of.info.vc].lossless;
+    for (int b = 0; b < BEATS; b++) begin
+      for (int w = 0; w < DATA_W / 64; w++) record_of.data[b][w*64+:64] = next_random(rng);
+      record_of.data[b][31:0]  = record_of.id;
+      record_of.data[b][39:32] = 8'(b);
+    end
+    record_of.sop_cycle = -1;
+    record_of.eop_cycle = -1;
+    record_of.epoch = epoch;
+    record_of.state = CELL_RECEIVING;
+    cells[record_of.id] = record_of;
+    return record_of.id;
+  endfunction
+
+  // Whether the sender may start a cell on vc now
+  function automatic bit may_send(class_t vc);
+    if (!vc_needs_credit(vc)) return 1'b1;
+    return balance[vc] > 0 || chance(profile.overrun_percent);
+  endfunction
+
+  task automatic drive_idle_cell();
+    rx_cell.beat_valid <= 1'b0;
+    rx_cell.beat_sop   <= 1'b0;
+    rx_cell.beat_eop   <= 1'b0;
+    rx_cell.abort      <= 1'b0;
+  endtask
+
+  task automatic drive_beat(int unsigned id, int unsigned beat);
+    rx_cell.beat_valid <= 1'b1;
+    rx_cell.beat_sop   <= beat == 0;
+    rx_cell.beat_eop   <= beat == BEATS - 1;
+    rx_cell.beat_data  <= cells[id].data[beat];
+    if (beat == 0) rx_cell.info <= cells[id].info;
+    drove_beat       = 1'b1;
+    drove_beat_id    = id;
+    drove_beat_index = beat;
+  endtask
+
+  // Start a cell in the next cycle if the profile and the credits allow
+  task automatic try_start_cell();
+    int unsigned id;
+    if (!profile.send || in_reset) return;
+    if (idle_left > 0) begin
+      idle_left--;
+      return;
+    end
+    // A few draws, so that a cell without credit does not leave the cycle idle
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      id = new_cell();
+      if (may_send(cells[id].info.vc)) break;
+      cells.delete(id);
+      next_id--;
+      if (attempt == 3) return;
+    end
+    if (vc_needs_credit(cells[id].info.vc)) balance[cells[id].info.vc]--;
+    if (cycle == reset_end_cycle) sops_after_reset++;
+    drv_active = 1'b1;
+    drv_id = id;
+    drv_beat = 1;
+    drv_gap = chance(profile.gap_percent) ? 1 + below(3) : 0;
+    drv_abort_after = chance(profile.abort_percent) ? 1 + below(BEATS - 1) : 0;
+    drv_abort_with_sop = chance(50);
+    drive_beat(id, 0);
+    drove_sop = 1'b1;
+    drove_sop_id = id;
+    idle_left = chance(profile.idle_percent) ? 1 + below(6) : 0;
+  endtask
+
+  task automatic drive_cells();
+    drove_sop   = 1'b0;
+    drove_beat  = 1'b0;
+    drove_abort = 1'b0;
+    drive_idle_cell();
+    if (drv_active) begin
+      if (drv_gap > 0) begin
+        drv_gap--;
+      end else if (drv_abort_after != 0 && drv_beat == drv_abort_after) begin
+        rx_cell.abort <= 1'b1;
+        drove_abort = 1'b1;
+        drove_abort_id = drv_id;
+        drv_active = 1'b0;
+        if (drv_abort_with_sop) idle_left = 0;
+        else return;
+      end else begin
+        drive_beat(drv_id, drv_beat);
+        drv_beat++;
+        if (drv_beat == BEATS) drv_active = 1'b0;
+        else drv_gap = chance(profile.gap_percent) ? 1 + below(2) : 0;
+        return;
+      end
+    end
+    if (!drv_active) try_start_cell();
+  endtask
+
+  task automatic drive_drop_credit();
+    class_t vc;
+    rx_cell.drop_credit_valid <= 1'b0;
+    drove_drop = 1'b0;
+    if (!profile.send || in_reset || !chance(profile.drop_credit_percent)) return;
+    vc = class_t'(below(NUM_CLASSES));
+    if (vc_needs_credit(vc)) begin
+      if (balance[vc] <= 0) return;
+      balance[vc]--;
+    end
+    rx_cell.drop_credit_valid <= 1'b1;
+    rx_cell.drop_credit_vc <= vc;
+    drove_drop = 1'b1;
+    drove_drop_vc = vc;
+  endtask
+
+  // Matchings: plane A on ISSUE_PHASE_A, plane B on ISSUE_PHASE_B, from the
+  // schedulable counts only
+  task automatic drive_issue(phase_t next_phase);
+    issue_in_t [NUM_PORTS-1:0] by_input;
+    issue_out_t [NUM_PORTS-1:0] by_output;
+    int candidates[$];
+    int voq;
+    bit plane;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      by_input[p]  = issue_in_t'(next_random(rng));
+      by_output[p] = issue_out_t'(next_random(rng));
+    end
+    by_input[PORT].valid = 1'b0;
+    issue.valid <= 1'b0;
+    issue.by_input <= by_input;
+    issue.by_output <= by_output;
+    if (in_reset || (next_phase != ISSUE_PHASE_A && next_phase != ISSUE_PHASE_B)) return;
+    plane = next_phase == ISSUE_PHASE_B;
+    issue.valid <= 1'b1;
+    issue.plane <= plane;
+    if (forced_voq >= 0) begin
+      if (sched[forced_voq] == 0) return;
+      voq = forced_voq;
+      forced_voq = -1;
+      forced_cycle = cycle;
+      forced_id = voq_cells[voq][0];
+    end else if (!profile.issue || !chance(profile.issue_percent)) begin
+      return;
+    end else if (profile.issue_focus >= 0 && sched[profile.issue_focus] > 0) begin
+      voq = profile.issue_focus;
+    end else begin
+      for (int v = 0; v < NUM_VOQ; v++) if (sched[v] > 0) candidates.push_back(v);
+      if (candidates.size() == 0) return;
+      voq = candidates[below(candidates.size())];
+    end
+    by_input[PORT].valid  = 1'b1;
+    by_input[PORT].dest   = port_t'(voq / NUM_CLASSES);
+    by_input[PORT].tclass = class_t'(voq % NUM_CLASSES);
+    by_input[PORT].mcast  = 1'b0;
+    issue.by_input <= by_input;
+    issue_cell(voq, plane, cycle);
+  endtask
+
+  task automatic issue_cell(int voq, bit plane, longint issue_cycle);
+    int unsigned  id;
+    expect_beat_t item;
+    if (voq_cells[voq].size() == 0) fail($sformatf("model queue %0d empty at issue", voq));
+    sched[voq]--;
+    id = voq_cells[voq].pop_front();
+    cells[id].state = CELL_ISSUED;
+    record(EV_ISSUE, id, cells[id].info.tclass, queue_t'(voq), cells[id].info.lossless);
+    for (int b = 0; b < BEATS; b++) begin
+      item.cycle = issue_cycle + longint'(IB_RD_LAT) + longint'(b);
+      item.id = id;
+      item.beat = b;
+      item.corrupt = 1'b0;
+      expect_plane[plane].push_back(item);
+    end
+    if (voq == last_issue_voq) same_voq_streak++;
+    else same_voq_streak = 1;
+    last_issue_voq = voq;
+    if (same_voq_streak > max_streak) max_streak = same_voq_streak;
+  endtask
+
+  // Checks of one cycle
+  task automatic check_verdict();
+    int unsigned id;
+    bit expect_verdict;
+    expect_verdict = 1'b0;
+    while (sop_order.size() > 0 && cells[sop_order[0]].sop_cycle < cycle - 3)
+      void'(sop_order.pop_front());
+    if (sop_order.size() > 0 && cells[sop_order[0]].sop_cycle == cycle - 3) begin
+      id = sop_order.pop_front();
+      expect_verdict = cells[id].state == CELL_RECEIVING;
+    end
+    if (admit.verdict_valid !== expect_verdict)
+      fail("verdict not three cycles after the first beat");
+
+    // Events follow the verdict by one cycle
+    if (events.admission.congestion_drop !== (last_verdict_valid && !last_verdict_admit && !last_verdict_lossless))
+      fail("congestion drop event does not match the verdict");
+    if (events.admission.protocol_err !== (last_verdict_valid && !last_verdict_admit && last_verdict_lossless))
+      fail("protocol error event does not match the verdict");
+    if ((events.admission.congestion_drop || events.admission.protocol_err) && events.admission.drop_class !== last_verdict_class)
+      fail("drop event class");
+    if (events.admission.quarantine_drop !== 1'b0) fail("quarantine drop without quarantine");
+    last_verdict_valid = admit.verdict_valid;
+    last_verdict_admit = admit.verdict_admit;
+    if (!expect_verdict) return;
+    last_verdict_lossless = cells[id].info.lossless;
+    last_verdict_class = cells[id].info.tclass;
+
+    if (admit.verdict_admit) begin
+      cells[id].state = CELL_ADMITTED;
+      cells_admitted++;
+      record(EV_ADMIT, id, cells[id].info.tclass, cells[id].queue_index, cells[id].info.lossless);
+    end else begin
+      cells[id].state = CELL_REFUSED;
+      cells_refused++;
+      if (cells[id].info.lossless) protocol_errors++;
+      else congestion_drops++;
+      cell_ended(id);
+    end
+    decision_checks.push_back(id);
+  endtask
+
+  task automatic check_driven();
+    // Abort of the cell in progress
+    if (drove_abort) begin
+      int unsigned id;
+      id = drove_abort_id;
+      cells_aborted++;
+      case (cells[id].state)
+        CELL_RECEIVING: begin
+          cells[id].state = CELL_KILLED;
+          cell_ended(id);
+        end
+        CELL_ADMITTED: begin
+          cells[id].state = CELL_KILLED;
+          record(EV_RELEASE, id, cells[id].info.tclass, cells[id].queue_index,
+                 cells[id].info.lossless);
+          cell_ended(id);
+        end
+        default: ;
+      endcase
+    end
+    if (drove_sop) begin
+      cells[drove_sop_id].sop_cycle = cycle;
+      sop_order.push_back(drove_sop_id);
+      cells_sent++;
+    end
+    // The last beat: an admitted cell joins its queue
+    if (drove_beat && drove_beat_index == BEATS - 1) begin
+      int unsigned id;
+      id = drove_beat_id;
+      cells[id].eop_cycle = cycle;
+      if (cells[id].state == CELL_ADMITTED) begin
+        cells[id].state = CELL_QUEUED;
+        voq_cells[cells[id].queue_index].push_back(id);
+        record(EV_COMMIT, id, cells[id].info.tclass, cells[id].queue_index,
+               cells[id].info.lossless);
+        commit_order.push_back(id);
+      end else if (cells[id].state == CELL_RECEIVING) begin
+        fail($sformatf("cell %0d ended before its verdict", id));
+      end
+    end
+    if (drove_drop) begin
+      drop_credits++;
+      if (vc_needs_credit(drove_drop_vc) && port_up) credits_expected[drove_drop_vc]++;
+    end
+  endtask
+
+  task automatic check_events();
+    if (events.admission.rx_cell) begin
+      int unsigned id;
+      if (commit_order.size() == 0) fail("rx_cell event without an admitted cell");
+      id = commit_order.pop_front();
+      if (events.admission.rx_class !== cells[id].info.tclass) fail("rx_cell class");
+      if (cycle - cells[id].eop_cycle > 8) fail($sformatf("cell %0d committed late", id));
+    end
+    if (events.buffer.ecc_corrected) ecc_corrected_seen++;
+    if (events.buffer.ecc_uncorrected) ecc_uncorrected_seen++;
+    if (events.buffer.ptr_corrected) ptr_corrected_seen++;
+    if (events.buffer.ptr_uncorrected) ptr_uncorrected_seen++;
+  endtask
+
+  task automatic check_counts();
+    if (count.inc_valid) begin
+      int v;
+      v = int'(count.inc_voq);
+      if (v >= NUM_VOQ) fail("count increment for a queue that does not exist");
+      sched[v]++;
+      if (sched[v] > SCHED_COUNT_MAX)
+        fail($sformatf("schedulable count of VOQ %0d above %0d", v, SCHED_COUNT_MAX));
+      if (sched[v] > len_model[v])
+        fail($sformatf(
+             "schedulable count of VOQ %0d is %0d with %0d cells", v, sched[v], len_model[v]));
+    end
+  endtask
+
+  task automatic check_readout();
+    for (int p = 0; p < 2; p++) begin
+      xbar_beat_t beat;
+      beat = readout.beat[p];
+      if (expect_plane[p].size() > 0 && expect_plane[p][0].cycle < cycle)
+        fail($sformatf("plane %0d read-out missed", p));
+      if (expect_plane[p].size() > 0 && expect_plane[p][0].cycle == cycle) begin
+        expect_beat_t item;
+        cell_t record_of;
+        item = expect_plane[p].pop_front();
+        record_of = cells[item.id];
+        if (beat.valid !== 1'b1)
+          fail($sformatf("plane %0d beat %0d of cell %0d missing", p, item.beat, item.id));
+        if (beat.sop !== (item.beat == 0) || beat.eop !== (item.beat == BEATS - 1))
+          fail("read-out framing");
+        if (beat.tclass !== record_of.info.tclass || beat.mcast !== 1'b0) fail("read-out class");
+        if (corrupt_cell == int'(item.id) && corrupt_double_beat == int'(item.beat)) begin
+          if (beat.poison !== 1'b1) fail("double-bit error not flagged as poison");
+        end else begin
+          if (beat.poison !== 1'b0)
+            fail($sformatf("plane %0d beat %0d of cell %0d poisoned", p, item.beat, item.id));
+          if (beat.data !== record_of.data[item.beat])
+            fail($sformatf("plane %0d beat %0d of cell %0d data", p, item.beat, item.id));
+        end
+        if (item.beat == BEATS - 1) begin
+          cells_read++;
+          cells[item.id].state = CELL_DONE;
+          record(EV_FREE, item.id, record_of.info.tclass, record_of.queue_index,
+                 record_of.info.lossless);
+          cell_ended(item.id);
+          cells.delete(item.id);
+        end
+      end else if (beat.valid !== 1'b0) begin
+        fail($sformatf("plane %0d beat without a matching", p));
+      end
+    end
+  endtask
+
+  task automatic check_credits();
+    if (rx_credit_valid) begin
+      if (!port_up) fail("credit while port_up is low");
+      credits_received[rx_credit_vc]++;
+      balance[rx_credit_vc]++;
+      if (credits_received[rx_credit_vc] > credits_expected[rx_credit_vc])
+        fail($sformatf(
+             "class %0d credit %0d not owed (%0d owed)",
+             rx_credit_vc,
+             credits_received[rx_credit_vc],
+             credits_expected[rx_credit_vc]
+             ));
+    end
+  endtask
+
+  task automatic run_decision_checks();
+    while (decision_checks.size() > 0 && cells.exists(
+        decision_checks[0]
+    ) && cells[decision_checks[0]].sop_cycle + longint'(WINDOW) < cycle) begin
+      int unsigned id;
+      id = decision_checks.pop_front();
+      check_decision(id);
+      if (cells[id].state == CELL_REFUSED && cells[id].eop_cycle >= 0) cells.delete(id);
+    end
+    while (decision_checks.size() > 0 && !cells.exists(
+        decision_checks[0]
+    ))
+      void'(decision_checks.pop_front());
+    while (history.size() > 0 && history[0].cycle < cycle - longint'(HISTORY_CYCLES))
+      void'(history.pop_front());
+    if (stored_cells() > max_stored) max_stored = stored_cells();
+  endtask
+
+  // One clock edge: check the cycle that ended, then drive the next one
+  task automatic edge_step();
+    phase_t next_phase;
+    bit     was_running;
+    was_running = rst_n === 1'b1;
+    if (was_running) begin
+      check_verdict();
+      check_driven();
+      check_events();
+      check_counts();
+      check_readout();
+      check_credits();
+      run_decision_checks();
+    end
+    cycle++;
+    if (reset_left > 0) begin
+      if (!in_reset) begin
+        set_port_up(1'b0);
+        model_reset();
+        drv_active = 1'b0;
+      end
+      rst_n <= 1'b0;
+      in_reset = 1'b1;
+      reset_left--;
+    end else begin
+      if (in_reset) reset_end_cycle = cycle;
+      rst_n <= 1'b1;
+      in_reset = 1'b0;
+    end
+    next_phase = was_running ? phase + 1'b1 : '0;
+    drive_cells();
+    drive_drop_credit();
+    drive_issue(next_phase);
+  endtask
+
+  // Wait with no traffic until every count has settled, then compare
+  task automatic settle(string where);
+    profile_t saved;
+    int unsigned waited;
+    saved = profile;
+    profile.send = 0;
+    profile.issue = 0;
+    while (drv_active) @(posedge clk);
+    repeat (40) @(posedge clk);
+    waited = 0;
+    while (waited < 3000) begin
+      bit done;
+      done = 1'b1;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (credits_received[c] != credits_expected[c]) done = 1'b0;
+      end
+      if (done) break;
+      @(posedge clk);
+      waited++;
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (credits_received[c] != credits_expected[c])
+        fail($sformatf(
+             "%s: class %0d credits %0d returned, %0d owed",
+             where,
+             c,
+             credits_received[c],
+             credits_expected[c]
+             ));
+    end
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      int want;
+      want = (len_model[v] < SCHED_COUNT_MAX) ? len_model[v] : SCHED_COUNT_MAX;
+      if (sched[v] != want)
+        fail($sformatf("%s: VOQ %0d count %0d, length %0d", where, v, sched[v], len_model[v]));
+    end
+    if (commit_order.size() != 0)
+      fail($sformatf("%s: %0d commits not reported", where, commit_order.size()));
+    check_owner_tags(where);
+    profile = saved;
+  endtask
+
+  // Owner tags and multicast fields read through the RAM models: below the
+  // bump counter every valid tag is a queued cell of its queue, and each
+  // multicast queue holds the fanouts of its cells with a reference count of one
+  task automatic check_owner_tags(string where);
+`ifndef MCQ_ASAP7_MACROS
+    int tag_count[NUM_QUEUES];
+    port_mask_t stored_fanout[NUM_MCQ][$];
+    port_mask_t model_fanout[NUM_MCQ][$];
+    int unsigned bump;
+    bump = int'(u_buffer.u_alloc.bump);
+    foreach (tag_count[q]) tag_count[q] = 0;
+    for (int a = 0; a < IB_CELLS; a++) begin
+      mcq_ingress_buffer_pkg::owner_tag_t tag;
+      if (a >= bump) break;
+      tag = u_buffer.u_queue.u_owner_tag.g_model.memory[a];
+      if (!tag.valid) continue;
+      if (int'(tag.queue_index) >= NUM_QUEUES)
+        fail($sformatf("%s: address %0d tagged for queue %0d", where, a, tag.queue_index));
+      tag_count[tag.queue_index]++;
+      if (int'(tag.queue_index) >= NUM_VOQ) begin
+        stored_fanout[int'(tag.queue_index)-NUM_VOQ].push_back(
+            u_buffer.u_queue.u_fanout.g_model.memory[a]);
+        if (u_buffer.u_queue.u_refcount.g_model.memory[a] != 1)
+          fail($sformatf(
+               "%s: multicast buffer %0d reference count %0d",
+               where,
+               a,
+               u_buffer.u_queue.u_refcount.g_model.memory[a]
+               ));
+      end
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (tag_count[q] != len_model[q])
+        fail($sformatf(
+             "%s: %0d buffers tagged for queue %0d of %0d cells",
+             where,
+             tag_count[q],
+             q,
+             len_model[q]
+             ));
+    end
+    for (int m = 0; m < NUM_MCQ; m++) begin
+      foreach (voq_cells[NUM_VOQ+m][k]) begin
+        model_fanout[m].push_back(cells[voq_cells[NUM_VOQ+m][k]].info.fanout);
+      end
+      stored_fanout[m].sort();
+      model_fanout[m].sort();
+      if (stored_fanout[m] != model_fanout[m])
+        fail($sformatf("%s: multicast queue %0d fanouts differ", where, m));
+    end
+`endif
+  endtask
+
+  // Issue until every unicast queue is empty
+  task automatic drain(string where);
+    profile_t saved;
+    int unsigned waited;
+    saved = profile;
+    profile.send = 0;
+    profile.issue = 1;
+    profile.issue_percent = 100;
+    profile.issue_focus = -1;
+    waited = 0;
+    forever begin
+      int left;
+      left = 0;
+      for (int v = 0; v < NUM_VOQ; v++) left += len_model[v];
+      if (left == 0 && !drv_active) break;
+      if (waited++ > 20000)
+        fail($sformatf("%s: queues did not drain (%0d cells left)", where, left));
+      @(posedge clk);
+    end
+    profile.issue = 0;
+    repeat (12) @(posedge clk);
+    profile = saved;
+    settle(where);
+  endtask
+
+  task automatic run_for(int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  function automatic profile_t quiet_profile();
+    profile_t p;
+    p.send = 0;
+    p.idle_percent = 0;
+    p.gap_percent = 0;
+    p.abort_percent = 0;
+    p.mcast_percent = 0;
+    p.drop_credit_percent = 0;
+    p.overrun_percent = 0;
+    p.issue = 0;
+    p.issue_percent = 100;
+    p.dest_focus = -1;
+    p.class_focus = -1;
+    p.issue_focus = -1;
+    p.sweep = 0;
+    return p;
+  endfunction
+
+  function automatic void default_classes();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_cfg[c] = '0;
+      class_cfg[c].lossless = 1'b0;
+      class_cfg[c].alpha_exp = 4'sd0;
+      class_cfg[c].beta_exp = 4'sd1;
+      class_cfg[c].ll_credits = IB_COUNT_W'(64);
+    end
+    class_enable = '1;
+  endfunction
+
+  // Core reset of the given length, taken at the next edge
+  task automatic core_reset(int unsigned cycles);
+    reset_left = cycles;
+    @(posedge clk);
+    while (reset_left > 0 || in_reset) @(posedge clk);
+  endtask
+
+  function automatic void model_reset();
+    foreach (voq_cells[q]) voq_cells[q].delete();
+    foreach (len_model[q]) len_model[q] = 0;
+    foreach (admitted_len[q]) admitted_len[q] = 0;
+    foreach (sched[v]) sched[v] = 0;
+    foreach (occ_model[c]) occ_model[c] = 0;
+    lossy_model = 0;
+    lost_model  = 0;
+    history.delete();
+    sop_order.delete();
+    commit_order.delete();
+    decision_checks.delete();
+    expect_plane[0].delete();
+    expect_plane[1].delete();
+    cells.delete();
+    last_verdict_valid = 1'b0;
+    idle_left = 0;
+  endfunction
+
+  // Test bodies
+  // Wait for the directed matching to be driven
+  task automatic issue_one(int voq);
+    forced_voq = voq;
+    while (forced_voq >= 0) @(posedge clk);
+  endtask
+
+  // Flip bits of a bank word in the cycle it reaches the decoder
+  task automatic corrupt_bank(int bank, longint at_cycle, logic [BEAT_CODE_W-1:0] mask);
+    @(negedge clk);
+    while (cycle < at_cycle) @(negedge clk);
+    case (bank)
+      0: begin
+        forced_word = u_buffer.g_bank[0].bank_rdata ^ mask;
+        force u_buffer.g_bank[0].bank_rdata = forced_word;
+        @(negedge clk);
+        release u_buffer.g_bank[0].bank_rdata;
+      end
+      1: begin
+        forced_word = u_buffer.g_bank[1].bank_rdata ^ mask;
+        force u_buffer.g_bank[1].bank_rdata = forced_word;
+        @(negedge clk);
+        release u_buffer.g_bank[1].bank_rdata;
+      end
+      2: begin
+        forced_word = u_buffer.g_bank[2].bank_rdata ^ mask;
+        force u_buffer.g_bank[2].bank_rdata = forced_word;
+        @(negedge clk);
+        release u_buffer.g_bank[2].bank_rdata;
+      end
+      default: begin
+        forced_word = u_buffer.g_bank[3].bank_rdata ^ mask;
+        force u_buffer.g_bank[3].bank_rdata = forced_word;
+        @(negedge clk);
+        release u_buffer.g_bank[3].bank_rdata;
+      end
+    endcase
+  endtask
+
+  task automatic corrupt_link(longint at_cycle, logic [PTR_CODE_W-1:0] mask);
+    @(negedge clk);
+    while (cycle < at_cycle) @(negedge clk);
+    forced_pointer = u_buffer.u_queue.link_read_code ^ mask;
+    force u_buffer.u_queue.link_read_code = forced_pointer;
+    @(negedge clk);
+    release u_buffer.u_queue.link_read_code;
+  endtask
+
+  // The next free-list entry read ahead by the allocator
+  task automatic corrupt_free_list(logic [PTR_CODE_W-1:0] mask, bit lost);
+    int unsigned waited;
+    waited = 0;
+    forever begin
+      @(negedge clk);
+      if (u_buffer.u_alloc.read_inflight) break;
+      if (waited++ > 5000) fail("no free-list read to corrupt");
+    end
+    forced_pointer = u_buffer.u_alloc.read_code ^ mask;
+    force u_buffer.u_alloc.read_code = forced_pointer;
+    if (lost) record(EV_LOST, 0, '0, '0, 1'b1);
+    @(negedge clk);
+    release u_buffer.u_alloc.read_code;
+  endtask
+
+  function automatic logic [BEAT_CODE_W-1:0] lane_bits(int lane, int first, int second);
+    logic [BEAT_CODE_W-1:0] mask;
+    mask = '0;
+    mask[lane*LANE_CODE_W+first] = 1'b1;
+    if (second >= 0) mask[lane*LANE_CODE_W+second] = 1'b1;
+    return mask;
+  endfunction
+
+  task automatic expect_event(ref int unsigned seen, input int unsigned want, input string what);
+    repeat (16) @(posedge clk);
+    if (seen != want) fail($sformatf("%s events %0d, expected %0d", what, seen, want));
+  endtask
+
+  task automatic send_cells(int unsigned cell_count, int dest, int tclass);
+    profile_t saved;
+    int unsigned target;
+    saved = profile;
+    profile.send = 1;
+    profile.dest_focus = dest;
+    profile.class_focus = tclass;
+    target = cells_sent + cell_count;
+    while (cells_sent < target) @(posedge clk);
+    profile = saved;
+    profile.send = 0;
+    while (drv_active) @(posedge clk);
+    repeat (8) @(posedge clk);
+  endtask
+
+  // Fill the buffer with no matchings until admission refuses, then check the
+  // stored total against the pool
+  task automatic fill(string where, int unsigned extra);
+    profile_t saved;
+    int unsigned refused_before;
+    saved = profile;
+    profile.send = 1;
+    profile.issue = 0;
+    refused_before = cells_refused;
+    while (cells_refused < refused_before + extra) @(posedge clk);
+    profile.send = 0;
+    while (drv_active) @(posedge clk);
+    repeat (8) @(posedge clk);
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      if (len_model[v] == 0 && profile.dest_focus < 0 && profile.class_focus < 0)
+        fail($sformatf("%s: VOQ %0d empty in a full buffer", where, v));
+    end
+    $display("%s: %0d cells stored, pool %0d, lost %0d", where, stored_cells(), pool_model(),
+             lost_model);
+    profile = saved;
+  endtask
+
+  task automatic test_random();
+    class_cfg[0].alpha_exp  = -4'sd1;
+    class_cfg[0].beta_exp   = 4'sd0;
+    class_cfg[1].alpha_exp  = 4'sd1;
+    class_cfg[1].beta_exp   = 4'sd2;
+    class_cfg[2].alpha_exp  = -4'sd3;
+    class_cfg[2].beta_exp   = -4'sd1;
+    class_cfg[3].alpha_exp  = 4'sd7;
+    class_cfg[3].beta_exp   = -4'sd8;
+    class_cfg[4].alpha_exp  = 4'sd2;
+    class_cfg[4].beta_exp   = 4'sd0;
+    class_cfg[5].alpha_exp  = -4'sd2;
+    class_cfg[5].beta_exp   = 4'sd1;
+    class_cfg[6].lossless   = 1'b1;
+    class_cfg[6].ll_credits = IB_COUNT_W'(48);
+    class_cfg[7].lossless   = 1'b1;
+    class_cfg[7].ll_credits = IB_COUNT_W'(24);
+    apply_config();
+    run_for(4);
+    set_port_up(1'b1);
+    settle("advertisement");
+
+    profile.send = 1;
+    profile.issue = 1;
+    profile.idle_percent = 20;
+    profile.gap_percent = 8;
+    profile.abort_percent = 3;
+    profile.mcast_percent = 1;
+    profile.drop_credit_percent = 2;
+    profile.overrun_percent = 2;
+
+    // Full rate: one cell per slot in, two matchings per slot out
+    profile.issue_percent = 100;
+    run_for(run_cycles / 4);
+    settle("full rate");
+
+    // Congestion: matchings too slow, so queues and classes hit their thresholds
+    profile.idle_percent = 0;
+    profile.issue_percent = 20;
+    profile.overrun_percent = 50;
+    run_for(run_cycles / 4);
+    settle("congested");
+    profile.overrun_percent = 2;
+
+    // Core reset in mid-traffic, with a first beat in the first cycle after it
+    profile.issue_percent   = 60;
+    for (int k = 0; k < 3; k++) begin
+      run_for(200 + below(100));
+      core_reset(1 + below(4));
+      set_port_up(1'b1);
+    end
+    run_for(run_cycles / 4);
+    settle("after reset");
+
+    profile.idle_percent  = 10;
+    profile.issue_percent = 100;
+    run_for(run_cycles / 4);
+    drain("end");
+
+    if (congestion_drops == 0 || protocol_errors == 0 || cells_aborted == 0 || drop_credits == 0
+        || sops_after_reset < 1)
+      fail("a stimulus class was not exercised");
+  endtask
+
+  task automatic test_same_voq();
+    int voq;
+    class_cfg[0].alpha_exp = 4'sd7;
+    class_cfg[0].beta_exp  = 4'sd7;
+    apply_config();
+    run_for(4);
+    set_port_up(1'b1);
+    settle("advertisement");
+    voq = int'(voq_index(port_t'(1), class_t'(0)));
+
+    // Build a long queue, then take it in every matching while cells keep coming
+    send_cells(400, 1, 0);
+    profile.dest_focus = 1;
+    profile.class_focus = 0;
+    profile.idle_percent = 0;
+    profile.send = 1;
+    profile.issue = 1;
+    profile.issue_percent = 100;
+    profile.issue_focus = voq;
+    run_for(run_cycles / 2);
+    settle("one queue");
+
+    // Mixed with other queues
+    profile.dest_focus = -1;
+    profile.class_focus = -1;
+    profile.abort_percent = 5;
+    profile.gap_percent = 10;
+    run_for(run_cycles / 2);
+    drain("end");
+    if (max_streak < 600)
+      fail($sformatf("longest run on one queue only %0d matchings", max_streak));
+  endtask
+
+  task automatic test_fill();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_cfg[c].alpha_exp = 4'sd7;
+      class_cfg[c].beta_exp  = 4'sd7;
+    end
+    apply_config();
+    run_for(4);
+    set_port_up(1'b1);
+    settle("advertisement");
+
+    // Every queue holds cells and the pool is used up; twice, so the second
+    // fill takes its addresses from the free list
+    profile.sweep = 1;
+    for (int round = 0; round < 2; round++) begin
+      fill($sformatf("fill %0d", round), 40);
+      if (stored_cells() != SHARED_CELLS)
+        fail($sformatf("fill %0d stored %0d cells", round, stored_cells()));
+      drain($sformatf("drain %0d", round));
+    end
+    profile.sweep = 0;
+
+    // Lossless reserve beside the pool, then a sender that overruns its credits
+    class_cfg[7].lossless = 1'b1;
+    class_cfg[7].ll_credits = IB_COUNT_W'(600);
+    class_cfg[6].lossless = 1'b1;
+    class_cfg[6].ll_credits = IB_COUNT_W'(16);
+    apply_config();
+    set_port_up(1'b0);
+    run_for(8);
+    set_port_up(1'b1);
+    settle("reserve advertisement");
+    profile.class_focus = 7;
+    send_cells(600, -1, 7);
+    profile.class_focus = 6;
+    send_cells(16, -1, 6);
+    profile.class_focus = -1;
+    for (int c = 0; c < 6; c++) begin
+      profile.class_focus = c;
+      fill($sformatf("pool with reserve, class %0d", c), 2);
+    end
+    profile.class_focus = -1;
+    if (stored_cells() != SHARED_CELLS)
+      fail($sformatf("pool and reserves stored %0d cells", stored_cells()));
+    profile.overrun_percent = 100;
+    profile.class_focus = 7;
+    send_cells(20, -1, 7);
+    profile.class_focus = -1;
+    profile.overrun_percent = 0;
+    if (protocol_errors < 20)
+      fail($sformatf("only %0d protocol errors for 20 overrun cells", protocol_errors));
+    drain("end");
+  endtask
+
+  task automatic test_credits();
+    class_cfg[2].lossless = 1'b1;
+    class_cfg[2].ll_credits = IB_COUNT_W'(100);
+    class_cfg[5].lossless = 1'b1;
+    class_cfg[5].ll_credits = IB_COUNT_W'(20);
+    class_cfg[1].lossless = 1'b1;
+    class_cfg[1].ll_credits = IB_COUNT_W'(30);
+    class_enable[1] = 1'b0;
+    apply_config();
+    run_for(4);
+    set_port_up(1'b1);
+    settle("advertisement");
+
+    profile.send = 1;
+    profile.issue = 1;
+    profile.issue_percent = 50;
+    profile.abort_percent = 5;
+    profile.drop_credit_percent = 5;
+    profile.overrun_percent = 1;
+    run_for(run_cycles / 2);
+    settle("traffic");
+
+    // Cells stored across a port_up low period owe nothing afterwards
+    profile.issue = 0;
+    run_for(200);
+    profile.send = 0;
+    settle("before port down");
+    set_port_up(1'b0);
+    run_for(50);
+    set_port_up(1'b1);
+    settle("readvertisement");
+    drain("stale cells");
+
+    profile.send  = 1;
+    profile.issue = 1;
+    run_for(run_cycles / 2);
+    drain("end");
+  endtask
+
+  task automatic test_ecc();
+    int voq_a, voq_b;
+    int unsigned corrected_before;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_cfg[c].alpha_exp = 4'sd7;
+      class_cfg[c].beta_exp  = 4'sd7;
+    end
+    apply_config();
+    run_for(4);
+    set_port_up(1'b1);
+    settle("advertisement");
+    voq_a = int'(voq_index(port_t'(1), class_t'(0)));
+    voq_b = int'(voq_index(port_t'(2), class_t'(0)));
+    send_cells(40, 1, 0);
+    send_cells(40, 2, 0);
+    settle("stored");
+
+    // Single-bit data errors in every bank are corrected and counted
+    for (int b = 0; b < BEATS; b++) begin
+      issue_one(voq_a);
+      corrupt_bank(b, forced_cycle + longint'(IB_BANK_DELAY) + longint'(b) + 1, lane_bits(
+                   below(LANES), below(LANE_CODE_W), -1));
+      expect_event(ecc_corrected_seen, b + 1, "corrected data");
+    end
+    if (ecc_uncorrected_seen != 0) fail("single-bit data error reported uncorrectable");
+
+    // A double-bit error poisons its beat
+    for (int b = 0; b < BEATS; b++) begin
+      int first;
+      first = below(LANE_CODE_W - 1);
+      issue_one(voq_a);
+      corrupt_cell = int'(forced_id);
+      corrupt_double_beat = b;
+      corrupt_bank(b, forced_cycle + longint'(IB_BANK_DELAY) + longint'(b) + 1, lane_bits(
+                   below(LANES), first, first + 1));
+      expect_event(ecc_uncorrected_seen, b + 1, "uncorrectable data");
+    end
+    corrupt_cell = -1;
+    corrupt_double_beat = -1;
+
+    // A single-bit error in a link pointer is corrected on the way
+    corrected_before = ptr_corrected_seen;
+    for (int k = 0; k < 4; k++) begin
+      issue_one(voq_a);
+      corrupt_link(forced_cycle + 3, PTR_CODE_W'(1) << below(PTR_CODE_W));
+    end
+    expect_event(ptr_corrected_seen, corrected_before + 4, "corrected link");
+    drain("after link errors");
+
+    // Free-list entries: one corrected, one lost. A fill first uses up the
+    // bump counter, so that later cells take their addresses from the free list.
+    fill("bump used up", 20);
+    drain("after first fill");
+    fork
+      corrupt_free_list(PTR_CODE_W'(1) << below(PTR_CODE_W), 1'b0);
+    join_none
+    send_cells(40, 1, 0);
+    drain("free list single");
+    expect_event(ptr_corrected_seen, corrected_before + 5, "corrected free-list entry");
+    fork
+      corrupt_free_list(PTR_CODE_W'(3) << below(PTR_CODE_W - 1), 1'b1);
+    join_none
+    send_cells(20, 1, 0);
+    drain("free list double");
+    expect_event(ptr_uncorrected_seen, 1, "lost free-list entry");
+
+    // The lost address leaves the pool one cell smaller
+    fill("after a lost address", 20);
+    if (stored_cells() != SHARED_CELLS - 1)
+      fail($sformatf("%0d cells stored with one address lost", stored_cells()));
+    drain("after fill");
+
+    // A double-bit link error is counted; quarantine does not exist, so the
+    // queue is abandoned by a core reset
+    send_cells(8, 2, 0);
+    issue_one(voq_b);
+    corrupt_link(forced_cycle + 3, PTR_CODE_W'(5));
+    expect_event(ptr_uncorrected_seen, 2, "uncorrectable link");
+    core_reset(4);
+    set_port_up(1'b1);
+    settle("after reset");
+    send_cells(30, -1, 0);
+    drain("end");
+  endtask
+
+  // Exact threshold boundaries: no matchings and no frees while a queue or a
+  // class fills, so every verdict is decided by the rule alone
+  task automatic test_thresholds();
+    threshold_round_t rounds[$];
+    rounds.push_back('{alpha: -2, beta: 7, dest: 3, stored: 203});
+    rounds.push_back('{alpha: 0, beta: 7, dest: 3, stored: 508});
+    rounds.push_back('{alpha: -8, beta: 7, dest: 3, stored: 3});
+    rounds.push_back('{alpha: 7, beta: -1, dest: -1, stored: 339});
+    rounds.push_back('{alpha: 7, beta: -8, dest: -1, stored: 3});
+    rounds.push_back('{alpha: 1, beta: 0, dest: 0, stored: 508});
+    rounds.push_back('{alpha: -3, beta: -2, dest: 3, stored: 113});
+    apply_config();
+    run_for(4);
+    set_port_up(1'b1);
+    settle("advertisement");
+    foreach (rounds[r]) begin
+      int unsigned ambiguous_before;
+      int unsigned drops_before;
+      class_cfg[2].alpha_exp = EXP_W'(rounds[r].alpha);
+      class_cfg[2].beta_exp  = EXP_W'(rounds[r].beta);
+      apply_config();
+      run_for(4);
+      ambiguous_before = ambiguous_verdicts;
+      drops_before = congestion_drops;
+      profile.class_focus = 2;
+      profile.dest_focus = rounds[r].dest;
+      fill($sformatf("alpha %0d beta %0d", rounds[r].alpha, rounds[r].beta), 12);
+      if (stored_cells() != rounds[r].stored)
+        fail($sformatf(
+             "alpha %0d beta %0d stored %0d cells, the rule gives %0d",
+             rounds[r].alpha,
+             rounds[r].beta,
+             stored_cells(),
+             rounds[r].stored
+             ));
+      if (ambiguous_verdicts != ambiguous_before || congestion_drops < drops_before + 12)
+        fail("threshold round not decided by the rule alone");
+      profile.class_focus = -1;
+      profile.dest_focus  = -1;
+      drain($sformatf("drain alpha %0d beta %0d", rounds[r].alpha, rounds[r].beta));
+    end
+  endtask
+
+  task automatic run_test();
+    case (test)
+      "random": test_random();
+      "same_voq": test_same_voq();
+      "fill": test_fill();
+      "credits": test_credits();
+      "ecc": test_ecc();
+      "thresholds": test_thresholds();
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+    if (test != "ecc" && (ecc_corrected_seen != 0 || ecc_uncorrected_seen != 0
+                          || ptr_corrected_seen != 0 || ptr_uncorrected_seen != 0))
+      fail("error event without an injected error");
+  endtask
+
+  // Clock and edge loop
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always @(posedge clk) edge_step();
+
+  initial begin
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    if (!$value$plusargs("seed=%s", seed_name)) seed_name = "default";
+    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 40000;
+    rng = seed_from_name(seed_name);
+    cycle = 0;
+    epoch = 0;
+    reset_left = 0;
+    reset_end_cycle = -1;
+    sops_after_reset = 0;
+    in_reset = 1'b1;
+    rst_n = 1'b0;
+    forced_voq = -1;
+    port_up = 1'b0;
+    corrupt_cell = -1;
+    corrupt_double_beat = -1;
+    last_issue_voq = -1;
+    profile = quiet_profile();
+    default_classes();
+    cfg.glb  <= '0;
+    cfg.port <= '0;
+    apply_config();
+    cfg.port_up <= '0;
+    rx_cell.drop_credit_valid <= 1'b0;
+    rx_cell.drop_credit_vc <= '0;
+    rx_cell.info <= '0;
+    rx_cell.beat_data <= '0;
+    issue.plane <= 1'b0;
+    $display("%s seed %s port %0d", test_name(), seed_name, PORT);
+    core_reset(5);
+    run_test();
+    report_tallies();
+    passed = 1'b1;
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    wait (run_cycles != 0);
+    repeat (run_cycles * 3 + 100000) @(posedge clk);
+    fail("watchdog");
+  end
+
+  final begin
+    if (passed) begin
+      $display("PASS %s", test_name());
+    end else begin
+      $display("FAIL %s: ended before the checks completed", test_name());
+      exit(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,227 @@
+// Input buffer manager of one port. Four one-port banks hold beat b of every
+// cell in bank b, and in each cycle the two planes' read-outs use two banks of
+// the phase's parity while the write path uses a bank of the other parity.
+// The write path, the allocator, the queue descriptors and the read-out are
+// separate modules joined here.
+module mcq_ingress_buffer
+  import mcq_pkg::*;
+  import mcq_ingress_buffer_pkg::*;
+(
+    input logic                     clk,
+    input port_t                    port_id,
+    input logic                     rst_n,
+    // Only the phase parity steers the buffer. The bound checker uses the
+    // whole phase to check the issue phases.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input phase_t                   phase,
+    /* verilator lint_on UNUSEDSIGNAL */
+          mcq_cfg_if.unit           cfg,
+          mcq_cell_if.sink          rx_cell,
+          mcq_admit_if.buffer       admit,
+          mcq_issue_if.sink         issue,
+          mcq_sched_count_if.buffer count,
+          mcq_beat_if.src           readout,
+          mcq_event_if.buffer_unit  events
+);
+
+  localparam int unsigned EVENT_W = 3;
+
+  // Allocation
+  logic                                          alloc_ready;
+  ib_addr_t                                      alloc_addr;
+  logic                                          alloc_take;
+  logic                                          first_use;
+  logic                                          recycle_valid;
+  ib_addr_t                                      recycle_addr;
+  logic                                          free_valid;
+  ib_addr_t                                      free_addr;
+  class_t                                        free_class;
+  cell_attr_t                                    free_attr;
+
+  // Write path
+  cell_attr_t                                    verdict_attr;
+  logic                                          write_valid;
+  logic       [     BEAT_W-1:0]                  write_bank;
+  ib_addr_t                                      write_addr;
+  logic       [BEAT_CODE_W-1:0]                  write_data;
+  logic                                          commit_valid;
+  commit_t                                       commit;
+
+  // Dequeue and read-out
+  logic                                          deq_valid;
+  logic                                          deq_plane;
+  ib_addr_t                                      deq_addr;
+  class_t                                        deq_class;
+  cell_attr_t                                    deq_attr;
+  logic       [      BEATS-1:0]                  read_en;
+  ib_addr_t   [      BEATS-1:0]                  read_addr;
+  logic       [      BEATS-1:0][BEAT_CODE_W-1:0] read_data;
+
+  // Errors
+  logic                                          free_list_corrected;
+  logic                                          free_list_uncorrected;
+  logic                                          link_corrected;
+  logic                                          link_uncorrected;
+  logic                                          ecc_corrected;
+  logic                                          ecc_uncorrected;
+  logic       [    EVENT_W-1:0]                  ptr_corrected_pending;
+  logic       [    EVENT_W-1:0]                  ptr_uncorrected_pending;
+
+  assign verdict_attr.lossless = admit.verdict_lossless;
+  assign verdict_attr.credit   = admit.verdict_credit;
+  assign verdict_attr.vc       = admit.verdict_vc;
+  assign verdict_attr.epoch    = admit.verdict_epoch;
+
+  mcq_ingress_buffer_write u_write (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .phase_odd    (phase[0]),
+      .rx_cell      (rx_cell),
+      .alloc_ready  (alloc_ready),
+      .alloc_addr   (alloc_addr),
+      .alloc_take   (alloc_take),
+      .recycle_valid(recycle_valid),
+      .recycle_addr (recycle_addr),
+      .no_buffer    (admit.no_buffer),
+      .verdict_valid(admit.verdict_valid),
+      .verdict_admit(admit.verdict_admit),
+      .verdict_attr (verdict_attr),
+      .write_valid  (write_valid),
+      .write_bank   (write_bank),
+      .write_addr   (write_addr),
+      .write_data   (write_data),
+      .commit_valid (commit_valid),
+      .commit       (commit)
+  );
+
+  mcq_ingress_buffer_alloc u_alloc (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .alloc_ready    (alloc_ready),
+      .alloc_addr     (alloc_addr),
+      .alloc_take     (alloc_take),
+      .first_use      (first_use),
+      .recycle_valid  (recycle_valid),
+      .recycle_addr   (recycle_addr),
+      .free_valid     (free_valid),
+      .free_addr      (free_addr),
+      .lost_valid     (admit.lost_valid),
+      .ptr_corrected  (free_list_corrected),
+      .ptr_uncorrected(free_list_uncorrected)
+  );
+
+  mcq_ingress_buffer_queue u_queue (
+      .clk            (clk),
+      .port_id        (port_id),
+      .rst_n          (rst_n),
+      .issue          (issue),
+      .commit_valid   (commit_valid),
+      .commit         (commit),
+      .tag_clear_valid(first_use),
+      .tag_clear_addr (alloc_addr),
+      .lookup_queue   (admit.lookup_queue),
+      .lookup_len     (admit.lookup_len),
+      .enqueue_valid  (admit.commit_valid),
+      .enqueue_class  (admit.commit_class),
+      .deq_valid      (deq_valid),
+      .deq_plane      (deq_plane),
+      .deq_addr       (deq_addr),
+      .deq_class      (deq_class),
+      .deq_attr       (deq_attr),
+      .count          (count),
+      .ptr_corrected  (link_corrected),
+      .ptr_uncorrected(link_uncorrected)
+  );
+
+  mcq_ingress_buffer_read u_read (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .deq_valid      (deq_valid),
+      .deq_plane      (deq_plane),
+      .deq_addr       (deq_addr),
+      .deq_class      (deq_class),
+      .deq_attr       (deq_attr),
+      .read_en        (read_en),
+      .read_addr      (read_addr),
+      .read_data      (read_data),
+      .readout        (readout),
+      .free_valid     (free_valid),
+      .free_addr      (free_addr),
+      .free_class     (free_class),
+      .free_attr      (free_attr),
+      .ecc_corrected  (ecc_corrected),
+      .ecc_uncorrected(ecc_uncorrected)
+  );
+
+  assign admit.free_valid    = free_valid;
+  assign admit.free_class    = free_class;
+  assign admit.free_lossless = free_attr.lossless;
+  assign admit.free_credit   = free_attr.credit;
+  assign admit.free_vc       = free_attr.vc;
+  assign admit.free_epoch    = free_attr.epoch;
+
+  // Banks. A read has the port whenever it wants it. The write path only
+  // writes banks of the other parity, and the checker asserts it.
+  for (genvar b = 0; b < BEATS; b++) begin : g_bank
+    logic                       bank_write;
+    logic                       bank_en;
+    ib_addr_t                   bank_addr;
+    logic     [BEAT_CODE_W-1:0] bank_wdata;
+    logic     [BEAT_CODE_W-1:0] bank_rdata;
+
+    assign bank_write = write_valid && (write_bank == BEAT_W'(b)) && !read_en[b];
+    assign bank_en    = bank_write || read_en[b];
+    assign bank_addr  = read_en[b] ? read_addr[b] : write_addr;
+    assign bank_wdata = write_data;
+
+    mcq_ram_1p #(
+        .WIDTH(BEAT_CODE_W),
+        .DEPTH(IB_CELLS)
+    ) u_bank (
+        .clk  (clk),
+        .en   (bank_en),
+        .we   (bank_write),
+        .addr (bank_addr),
+        .wdata(bank_wdata),
+        .rdata(bank_rdata)
+    );
+
+    assign read_data[b] = bank_rdata;
+  end
+
+  // Pointer errors can come from the free list and a link in one cycle, so we
+  // count them and send one per cycle.
+  function automatic logic [EVENT_W-1:0] pending_next(logic [EVENT_W-1:0] pending, logic first,
+                                                      logic second);
+    logic [EVENT_W:0] sum;
+    sum = (EVENT_W + 1)'(pending) + (EVENT_W + 1)'(first) + (EVENT_W + 1)'(second)
+        - (EVENT_W + 1)'(pending != '0);
+    return sum[EVENT_W] ? '1 : sum[EVENT_W-1:0];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ptr_corrected_pending   <= '0;
+      ptr_uncorrected_pending <= '0;
+    end else begin
+      ptr_corrected_pending <= pending_next(
+          ptr_corrected_pending, free_list_corrected, link_corrected
+      );
+      ptr_uncorrected_pending <= pending_next(
+          ptr_uncorrected_pending, free_list_uncorrected, link_uncorrected
+      );
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      events.buffer <= '0;
+    end else begin
+      events.buffer.ecc_corrected   <= ecc_corrected;
+      events.buffer.ecc_uncorrected <= ecc_uncorrected;
+      events.buffer.ptr_corrected   <= ptr_corrected_pending != '0;
+      events.buffer.ptr_uncorrected <= ptr_uncorrected_pending != '0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,192 @@
+// Assertions for mcq_ingress_buffer
+module mcq_ingress_buffer_chk
+  import mcq_pkg::*;
+(
+    input logic   clk,
+    input logic   rst_n,
+    input phase_t phase,
+    input port_t  port_id,
+
+    // Issue
+    input logic issue_valid,
+    input logic issue_plane,
+    input logic issue_here,
+    input logic issue_mcast,
+
+    // Banks
+    input logic [ BEATS-1:0]             read_en,
+    input logic                          write_valid,
+    input logic [BEAT_W-1:0]             write_bank,
+    input logic [       1:0]             plane_reading,
+    input logic [       1:0][BEAT_W-1:0] plane_beat,
+
+    // Addresses
+    input logic                      alloc_take,
+    input ib_addr_t                  alloc_addr,
+    input logic                      recycle_valid,
+    input ib_addr_t                  recycle_addr,
+    input logic                      free_valid,
+    input ib_addr_t                  free_addr,
+    input logic     [IB_COUNT_W-1:0] free_stored,
+
+    // Write path
+    input logic cell_live,
+    input logic cell_decided,
+    input logic verdict_valid,
+    input logic last_beat_in,
+    input logic commit_valid,
+
+    // Queues
+    input logic                  enqueue_update,
+    input logic                  dequeue_update,
+    input logic [IB_COUNT_W-1:0] update_len,
+    input logic                  enqueue_head_write,
+    input logic                  dequeue_head_write,
+
+    // First-use tag clears
+    input logic tag_clear_empty,
+    input logic tag_clear_now,
+
+    // Read-out
+    input xbar_beat_t [1:0] beat
+);
+
+  // Reference: every address handed out and not yet returned
+  logic [IB_CELLS-1:0] allocated;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      allocated <= '0;
+    end else begin
+      if (alloc_take) begin
+        allocated[alloc_addr] <= 1'b1;
+      end
+      if (recycle_valid) begin
+        allocated[recycle_addr] <= 1'b0;
+      end
+      if (free_valid) begin
+        allocated[free_addr] <= 1'b0;
+      end
+    end
+  end
+
+  // Issue contract
+  issue_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid |-> (issue_plane ? phase == ISSUE_PHASE_B : phase == ISSUE_PHASE_A))
+  else $error("mcq_ingress_buffer %0d: plane %0d issue at phase %0d", port_id, issue_plane, phase);
+
+  no_multicast_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_here |-> !issue_mcast)
+  else $error("mcq_ingress_buffer %0d: multicast dequeue is not supported", port_id);
+
+  // Banks
+  for (genvar b = 0; b < BEATS; b++) begin : g_bank
+    no_bank_collision :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(read_en[b] && write_valid && (write_bank == BEAT_W'(b))))
+    else $error("mcq_ingress_buffer %0d: read and write of bank %0d in one cycle", port_id, b);
+
+    no_read_collision :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(plane_reading == 2'b11 && plane_beat[0] == BEAT_W'(b) && plane_beat[1] == BEAT_W'(b)))
+    else $error("mcq_ingress_buffer %0d: both planes read bank %0d", port_id, b);
+  end
+
+  write_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> phase[0] != write_bank[0])
+  else $error("mcq_ingress_buffer %0d: bank %0d written at phase %0d", port_id, write_bank, phase);
+
+  // Addresses
+  alloc_unused :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> !allocated[alloc_addr])
+  else $error("mcq_ingress_buffer %0d: address %0d handed out while in use", port_id, alloc_addr);
+
+  recycle_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) recycle_valid |-> allocated[recycle_addr])
+  else $error("mcq_ingress_buffer %0d: address %0d returned twice", port_id, recycle_addr);
+
+  free_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> allocated[free_addr])
+  else $error("mcq_ingress_buffer %0d: address %0d freed twice", port_id, free_addr);
+
+  one_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(recycle_valid && free_valid && (recycle_addr == free_addr)))
+  else $error("mcq_ingress_buffer %0d: address %0d returned on two paths", port_id, free_addr);
+
+  free_list_room :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> 32'(free_stored) < IB_CELLS)
+  else $error("mcq_ingress_buffer %0d: free list overflow", port_id);
+
+  // Admission verdicts reach the cell in progress before its last beat
+  verdict_on_live_cell :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> cell_live && !cell_decided)
+  else $error("mcq_ingress_buffer %0d: verdict without an undecided cell", port_id);
+
+  verdict_before_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      last_beat_in |-> cell_decided || verdict_valid)
+  else $error("mcq_ingress_buffer %0d: last beat before the verdict", port_id);
+
+  // Queues
+  one_length_update :
+  assert property (@(posedge clk) disable iff (!rst_n) !(enqueue_update && dequeue_update))
+  else $error("mcq_ingress_buffer %0d: enqueue and dequeue in one cycle", port_id);
+
+  no_empty_dequeue :
+  assert property (@(posedge clk) disable iff (!rst_n) dequeue_update |-> update_len != '0)
+  else $error("mcq_ingress_buffer %0d: dequeue of an empty queue", port_id);
+
+  one_head_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(enqueue_head_write && dequeue_head_write))
+  else $error("mcq_ingress_buffer %0d: two head writes in one cycle", port_id);
+
+  // A first-use tag clear is written within four cycles, before its cell can
+  // be enqueued and tagged
+  logic [1:0] tag_clear_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || tag_clear_empty || tag_clear_now) begin
+      tag_clear_wait <= '0;
+    end else if (tag_clear_wait != 2'd3) begin
+      tag_clear_wait <= tag_clear_wait + 1'b1;
+    end
+  end
+
+  tag_clear_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_clear_wait == 2'd3 |-> tag_clear_now)
+  else $error("mcq_ingress_buffer %0d: first-use tag clear waited too long", port_id);
+
+  // Read-outs: four beats back to back, IB_RD_LAT after the issue
+  for (genvar p = 0; p < 2; p++) begin : g_plane
+    readout_latency :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        issue_here && !issue_mcast && (issue_plane == 1'(p))
+        |-> ##IB_RD_LAT beat[p].valid && beat[p].sop)
+    else $error("mcq_ingress_buffer %0d: plane %0d read-out late", port_id, p);
+
+    readout_frame :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        beat[p].valid && beat[p].sop
+        |-> !beat[p].eop
+        ##1 (beat[p].valid && !beat[p].sop && !beat[p].eop)
+        ##1 (beat[p].valid && !beat[p].sop && !beat[p].eop)
+        ##1 (beat[p].valid && !beat[p].sop && beat[p].eop))
+    else $error("mcq_ingress_buffer %0d: plane %0d read-out not four beats", port_id, p);
+
+    readout_start :
+    assert property (@(posedge clk) disable iff (!rst_n) beat[p].valid && !beat[p].sop |-> $past(
+        beat[p].valid
+    ) && !$past(
+        beat[p].eop
+    ))
+    else $error("mcq_ingress_buffer %0d: plane %0d beat outside a read-out", port_id, p);
+  end
+
+  // Commits only for cells with an address
+  commit_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> $past(write_valid))
+  else $error("mcq_ingress_buffer %0d: commit without a write", port_id);
+
+endmodule

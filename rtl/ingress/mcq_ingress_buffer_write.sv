@@ -1,0 +1,222 @@
+// Input buffer write path. Beat b of a cell is written only in a cycle whose
+// phase parity differs from b's, because the two read-outs use the banks of
+// the phase's own parity. A beat that arrives in the wrong cycle waits one
+// cycle in the skid register, and the beat after it then always finds its
+// bank free. A cell takes its address with its first beat and is committed to
+// its queue when its last beat is written.
+module mcq_ingress_buffer_write
+  import mcq_pkg::*;
+  import mcq_ingress_buffer_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+    input logic            phase_odd,
+          mcq_cell_if.sink rx_cell,
+
+    // Addresses
+    input  logic     alloc_ready,
+    input  ib_addr_t alloc_addr,
+    output logic     alloc_take,
+    output logic     recycle_valid,
+    output ib_addr_t recycle_addr,
+
+    // Admission
+    output logic       no_buffer,
+    input  logic       verdict_valid,
+    input  logic       verdict_admit,
+    input  cell_attr_t verdict_attr,
+
+    // Bank write
+    output logic                       write_valid,
+    output logic     [     BEAT_W-1:0] write_bank,
+    output ib_addr_t                   write_addr,
+    output logic     [BEAT_CODE_W-1:0] write_data,
+
+    // Cell complete in the banks
+    output logic    commit_valid,
+    output commit_t commit
+);
+
+  localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS - 1);
+
+  // Incoming beat
+  logic                         sop;
+  logic                         abort_live;
+  logic                         beat_in;
+  logic       [     BEAT_W-1:0] beat_index;
+  logic       [BEAT_CODE_W-1:0] beat_code;
+  logic                         refused_now;
+  logic                         admitted_now;
+  logic                         handoff;
+  logic                         new_has_addr;
+  ib_addr_t                     new_addr;
+  logic                         beat_has_addr;
+  ib_addr_t                     beat_addr;
+  logic                         beat_tag;
+  logic                         bank_free_now;
+  logic                         in_write;
+  logic                         in_hold;
+
+  // Cell in progress
+  logic                         cell_live;
+  logic                         cell_has_addr;
+  ib_addr_t                     cell_addr;
+  logic                         cell_decided;
+  logic                         cell_admitted;
+  cell_attr_t                   cell_attr;
+  logic       [     BEAT_W-1:0] cell_beat;
+  logic                         cell_tag;
+  queue_t                       cell_queue;
+  logic                         cell_mcast;
+  port_mask_t                   cell_fanout;
+  class_t                       cell_class;
+
+  // Skid register
+  logic                         skid_valid;
+  logic                         skid_tag;
+  logic       [     BEAT_W-1:0] skid_bank;
+  ib_addr_t                     skid_addr;
+  logic       [BEAT_CODE_W-1:0] skid_data;
+  logic                         skid_commit;
+  logic                         skid_kill;
+  logic                         skid_write;
+  logic                         last_commit;
+
+  // Lane encoders
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    mcq_secded_enc #(
+        .DATA_W(LANE_W)
+    ) u_encode (
+        .data(rx_cell.beat_data[lane*LANE_W+:LANE_W]),
+        .code(beat_code[lane*LANE_CODE_W+:LANE_CODE_W])
+    );
+  end
+
+  // Beat classification. A beat other than a first beat that comes with an
+  // abort belongs to the killed cell and is dropped.
+  assign sop = rx_cell.beat_valid && rx_cell.beat_sop;
+  assign abort_live = rx_cell.abort && cell_live;
+  assign beat_in = sop || (rx_cell.beat_valid && cell_live && !rx_cell.abort);
+  assign beat_index = sop ? '0 : cell_beat;
+
+  // Verdict on the cell in progress
+  assign refused_now = verdict_valid && !verdict_admit;
+  assign admitted_now = cell_decided ? cell_admitted : (verdict_valid && verdict_admit);
+
+  // A cell that starts with the abort of the one before takes over its address
+  assign handoff = sop && abort_live && cell_has_addr && !refused_now;
+  assign alloc_take = sop && !handoff && alloc_ready;
+  assign new_has_addr = handoff || alloc_ready;
+  assign new_addr = handoff ? cell_addr : alloc_addr;
+
+  assign beat_has_addr = sop ? new_has_addr : (cell_has_addr && !refused_now);
+  assign beat_addr = sop ? new_addr : cell_addr;
+  assign beat_tag = sop ? !cell_tag : cell_tag;
+
+  // Addresses handed back at once
+  assign recycle_valid = cell_live && cell_has_addr && (refused_now || abort_live) && !handoff;
+  assign recycle_addr = cell_addr;
+
+  // Skid and bank write
+  assign skid_kill = skid_valid && cell_live && (skid_tag == cell_tag) && (abort_live || refused_now);
+  assign skid_write = skid_valid && !skid_kill;
+  assign bank_free_now = phase_odd != beat_index[0];
+  assign in_write = beat_in && beat_has_addr && !skid_write && bank_free_now;
+  assign in_hold = beat_in && beat_has_addr && !in_write;
+  assign last_commit = (beat_index == LAST_BEAT) && admitted_now;
+
+  assign write_valid = skid_write || in_write;
+  assign write_bank = skid_write ? skid_bank : beat_index;
+  assign write_addr = skid_write ? skid_addr : beat_addr;
+  assign write_data = skid_write ? skid_data : beat_code;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      skid_valid <= 1'b0;
+    end else begin
+      skid_valid <= in_hold;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_hold) begin
+      skid_tag    <= beat_tag;
+      skid_bank   <= beat_index;
+      skid_addr   <= beat_addr;
+      skid_data   <= beat_code;
+      skid_commit <= last_commit;
+    end
+  end
+
+  // Cell in progress
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cell_live     <= 1'b0;
+      cell_has_addr <= 1'b0;
+      cell_decided  <= 1'b0;
+      cell_admitted <= 1'b0;
+      cell_beat     <= '0;
+      cell_tag      <= 1'b0;
+      no_buffer     <= 1'b0;
+    end else begin
+      no_buffer <= sop && !new_has_addr;
+      if (verdict_valid) begin
+        cell_decided  <= 1'b1;
+        cell_admitted <= verdict_admit;
+      end
+      if (refused_now) begin
+        cell_has_addr <= 1'b0;
+      end
+      if (abort_live) begin
+        cell_live     <= 1'b0;
+        cell_has_addr <= 1'b0;
+      end else if (beat_in) begin
+        cell_beat <= cell_beat + 1'b1;
+        if (beat_index == LAST_BEAT) begin
+          cell_live <= 1'b0;
+        end
+      end
+      if (sop) begin
+        cell_live     <= 1'b1;
+        cell_has_addr <= new_has_addr;
+        cell_decided  <= 1'b0;
+        cell_beat     <= BEAT_W'(1);
+        cell_tag      <= !cell_tag;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sop) begin
+      cell_addr   <= new_addr;
+      cell_queue  <= queue_of(rx_cell.info.mcast, rx_cell.info.dest, rx_cell.info.tclass);
+      cell_mcast  <= rx_cell.info.mcast;
+      cell_fanout <= rx_cell.info.fanout;
+      cell_class  <= rx_cell.info.tclass;
+    end
+    if (verdict_valid) begin
+      cell_attr <= verdict_attr;
+    end
+  end
+
+  // Commit when the last beat of an admitted cell is written. The cell fields
+  // still hold that cell, because a skid beat is written in the cycle after it
+  // arrived and the next first beat can arrive no earlier than that.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_valid <= 1'b0;
+    end else begin
+      commit_valid <= (skid_write && skid_commit) || (in_write && last_commit);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    commit.addr <= write_addr;
+    commit.queue_index <= cell_queue;
+    commit.mcast <= cell_mcast;
+    commit.fanout <= cell_fanout;
+    commit.tclass <= cell_class;
+    commit.attr <= cell_decided ? cell_attr : verdict_attr;
+  end
+
+endmodule
