@@ -91,7 +91,7 @@ module mcq_top
 
   // Per-port units
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    mcq_cell_if cell ();
+    mcq_cell_if rx_cell ();
     mcq_admit_if admit ();
     mcq_oq_egress_if oq_egress ();
 
@@ -105,7 +105,7 @@ module mcq_top
         .rx_vc   (rx_vc[p]),
         .rx_data (rx_data[p]),
         .cfg     (cfg.unit),
-        .cell    (cell.port),
+        .rx_cell (rx_cell.port),
         .events  (events[p].ingress_port)
     );
 
@@ -114,7 +114,7 @@ module mcq_top
         .port_id        (port_t'(p)),
         .rst_n          (core_rst_n),
         .cfg            (cfg.unit),
-        .cell           (cell.sink),
+        .rx_cell         (rx_cell.sink),
         .admit          (admit.admission),
         .rx_credit_valid(rx_credit_valid[p]),
         .rx_credit_vc   (rx_credit_vc[p]),
@@ -127,7 +127,7 @@ module mcq_top
         .rst_n  (core_rst_n),
         .phase  (phase),
         .cfg    (cfg.unit),
-        .cell   (cell.sink),
+        .rx_cell(rx_cell.sink),
         .admit  (admit.buffer),
         .issue  (issue.sink),
         .count  (sched_count[p].buffer),

@@ -1,0 +1,213 @@
+# Moselle-CIOQ build: lint, tests, elaboration, mutants and unit synthesis
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+
+BUILD := build
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 900
+
+RTL_F := rtl/mcq.f
+SVA_F := rtl/mcq_sva.f
+MODELS_F := rtl/mcq_asap7_models.f
+WAIVERS_VLT := rtl/lint/verilator_waivers.vlt
+TOP := mcq_top
+
+# Listed files, without comment lines
+list_files = $(shell sed -e 's://.*$$::' $(1) 2>/dev/null)
+
+.PHONY: all
+all: lint test elab
+
+# File lists
+.PHONY: filelist-check
+filelist-check:
+	@status=0; \
+	for list in $(RTL_F) $(SVA_F) $(MODELS_F); do \
+	  [ -f $$list ] || { echo "FAIL filelist: $$list is missing"; status=1; continue; }; \
+	  for file in $$(sed -e 's://.*$$::' $$list); do \
+	    [ -f $$file ] || { echo "FAIL filelist: $$list lists missing file $$file"; status=1; }; \
+	  done; \
+	  dups=$$(sed -e 's://.*$$::' $$list | sed '/^\s*$$/d' | sort | uniq -d); \
+	  [ -z "$$dups" ] || { echo "FAIL filelist: $$list repeats $$dups"; status=1; }; \
+	done; \
+	for file in $$(find rtl -name '*.sv' | sort); do \
+	  case $$file in \
+	    *_chk.sv|*_bind.sv) list=$(SVA_F) ;; \
+	    rtl/common/asap7/*) list=$(MODELS_F) ;; \
+	    *) list=$(RTL_F) ;; \
+	  esac; \
+	  sed -e 's://.*$$::' $$list 2>/dev/null | grep -qxF $$file || \
+	    { echo "FAIL filelist: $$file is not in $$list"; status=1; }; \
+	done; \
+	last_chk=$$(grep -n '_chk\.sv' $(SVA_F) 2>/dev/null | tail -1 | cut -d: -f1 || true); \
+	first_bind=$$(grep -n '_bind\.sv' $(SVA_F) 2>/dev/null | head -1 | cut -d: -f1 || true); \
+	if [ -n "$$last_chk" ] && [ -n "$$first_bind" ] && [ "$$last_chk" -gt "$$first_bind" ]; then \
+	  echo "FAIL filelist: $(SVA_F) must list every checker before the first bind"; status=1; \
+	fi; \
+	[ $$status -eq 0 ] && echo "filelist-check passed"; \
+	exit $$status
+
+# Lint: Verilator -Wall and slang on the shipped build (32 ports), at 4 ports,
+# and on the ASAP7 macro path with the macro simulation models. The macro path
+# is linted at 4 ports because the RAM shapes do not depend on the port count
+# and Verilator needs several minutes for the 32-port design.
+LINT_CONFIGS := p32 p4 p4_macros
+lint_defines_p32 := MCQ_NUM_PORTS=32
+lint_defines_p4 := MCQ_NUM_PORTS=4
+lint_defines_p4_macros := MCQ_NUM_PORTS=4 MCQ_ASAP7_MACROS
+lint_lists_p32 := $(RTL_F) $(SVA_F)
+lint_lists_p4 := $(RTL_F) $(SVA_F)
+lint_lists_p4_macros := $(RTL_F) $(MODELS_F) $(SVA_F)
+
+# slang runs its default and extra warning groups plus the check for variables
+# that are never assigned, and every warning fails
+SLANG_FLAGS := -Wextra -Wunassigned-variable -Werror --error-limit=50
+
+.PHONY: lint
+lint: $(foreach config,$(LINT_CONFIGS),lint-verilator-$(config) lint-slang-$(config))
+	@echo "lint passed"
+
+lint-verilator-%: filelist-check
+	@mkdir -p $(BUILD)/lint
+	@echo "LINT verilator $*"
+	@verilator --lint-only -Wall --top-module $(TOP) $(WAIVERS_VLT) \
+	  $(addprefix +define+,$(lint_defines_$*)) $(addprefix -f ,$(lint_lists_$*)) \
+	  > $(BUILD)/lint/verilator_$*.log 2>&1 || \
+	  { cat $(BUILD)/lint/verilator_$*.log; echo "FAIL lint verilator $*"; exit 1; }
+
+lint-slang-%: filelist-check
+	@mkdir -p $(BUILD)/lint
+	@echo "LINT slang $*"
+	@slang $(SLANG_FLAGS) --top $(TOP) $(addprefix -D,$(lint_defines_$*)) \
+	  $(addprefix -f ,$(lint_lists_$*)) > $(BUILD)/lint/slang_$*.log 2>&1 || \
+	  { cat $(BUILD)/lint/slang_$*.log; echo "FAIL lint slang $*"; exit 1; }
+
+# Elaboration: Yosys reads the design through slang and fails on a latch, a
+# combinational loop, or an undriven or multiply driven net. read_slang drives
+# a variable that is never assigned with X, which check cannot see, so slang's
+# own analysis looks for those first. read_slang flattens the design, so every
+# port is elaborated separately. The 32-port run takes about 6 minutes and
+# 6 GB, so make elab runs 16 and 4 ports and make elab-p32 the full size.
+ELAB_PORTS := 16 4
+ELAB_SCRIPT = read_slang -D MCQ_NUM_PORTS=$(1) -f $(RTL_F) --top $(TOP); \
+	hierarchy -check -top $(TOP); proc; opt_clean; \
+	select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
+	check -assert -nolatches
+
+.PHONY: elab
+elab: $(foreach ports,$(ELAB_PORTS),elab-p$(ports))
+	@echo "elab passed"
+
+elab-p%: filelist-check
+	@mkdir -p $(BUILD)/elab
+	@echo "ELAB $(TOP) at $* ports"
+	@slang -Wnone -Wunassigned-variable -Werror --top $(TOP) -DMCQ_NUM_PORTS=$* -f $(RTL_F) \
+	  > $(BUILD)/elab/p$*_slang.log 2>&1 || \
+	  { cat $(BUILD)/elab/p$*_slang.log; echo "FAIL elab at $* ports: slang analysis"; exit 1; }
+	@TMPDIR=/tmp TERM=xterm yosys -q -l $(BUILD)/elab/p$*.log -p '$(call ELAB_SCRIPT,$*)' \
+	  > /dev/null 2>&1 || \
+	  { grep -E "ERROR|Warning|Assert" $(BUILD)/elab/p$*.log | head -40; \
+	    echo "FAIL elab at $* ports, log in $(BUILD)/elab/p$*.log"; exit 1; }
+
+# Tests. Every dv/unit/*/test.mk adds to UNIT_TESTS and dv/top/test.mk to
+# TOP_TESTS, with <t>_TOP, <t>_FILES, <t>_CPP, <t>_DEFINES, <t>_ARGS and
+# optionally <t>_BUILD and <t>_TIMEOUT.
+UNIT_TESTS :=
+TOP_TESTS :=
+-include $(sort $(wildcard dv/unit/*/test.mk))
+-include dv/top/test.mk
+
+TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+
+# Tests run in parallel, in the caller's job slots when make was started with -j
+TEST_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+KNOWN_FAILING := dv/known_failing.txt
+
+test_build = $(or $($(1)_BUILD),$(1))
+test_timeout = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
+BUILDS := $(sort $(foreach t,$(TESTS),$(call test_build,$(t))))
+
+# First test of each shared build gives its sources
+build_owner = $(firstword $(foreach t,$(TESTS),$(if $(filter $(1),$(call test_build,$(t))),$(t))))
+
+verilator_command = verilator $(if $(strip $($(1)_CPP)),--cc --exe --build,--binary) \
+	--assert --timing -Wall -Wno-fatal -O2 --x-assign unique --x-initial unique \
+	-Mdir $(BUILD)/$(2) --top-module $($(1)_TOP) \
+	$(addprefix +define+,$($(1)_DEFINES)) \
+	$(addprefix -I,$(sort $(dir $(filter %.sv %.svh,$($(1)_FILES))))) \
+	-CFLAGS "-I$(CURDIR)/dv/top -I$(CURDIR)/dv/common" \
+	$($(1)_FILES) $($(1)_CPP)
+
+# Tests sharing a build must agree on what is compiled
+define check_shared_build
+$(foreach field,TOP FILES CPP DEFINES,$(if $(filter-out $(strip $($(2)_$(field))),$(strip $($(1)_$(field))))$(filter-out $(strip $($(1)_$(field))),$(strip $($(2)_$(field)))),$(error test $(1) shares build $(call test_build,$(1)) with $(2) but differs in _$(field))))
+endef
+$(foreach t,$(TESTS),$(call check_shared_build,$(t),$(call build_owner,$(call test_build,$(t)))))
+
+# A build is redone when its command line or any source changes. Tests that
+# share a build can be started together (make -j test-a test-b), so the
+# Verilator run holds a lock on its folder.
+define build_rules
+$(BUILD)/$(1)/build.cmd: FORCE
+	@mkdir -p $(BUILD)/$(1)
+	@echo '$(call verilator_command,$(2),$(1))' > $$@.new
+	@cmp -s $$@.new $$@ || mv $$@.new $$@
+	@rm -f $$@.new
+
+$(BUILD)/$(1)/V$($(2)_TOP): $(BUILD)/$(1)/build.cmd $(wildcard $($(2)_FILES) $($(2)_CPP))
+	@rm -f $(BUILD)/$(1)/build.failed
+	@echo "BUILD $(1)"
+	@flock $(BUILD)/$(1)/build.lock $(call verilator_command,$(2),$(1)) > $(BUILD)/$(1)/build.log 2>&1 || \
+	  { mkdir -p $(BUILD)/$(1); touch $(BUILD)/$(1)/build.failed; \
+	    echo "NOBUILD $(1), log in $(BUILD)/$(1)/build.log"; exit 1; }
+endef
+$(foreach b,$(BUILDS),$(eval $(call build_rules,$(b),$(call build_owner,$(b)))))
+
+define test_rules
+$(BUILD)/$(1)/result: $(BUILD)/$(call test_build,$(1))/V$($(1)_TOP)
+	@dv/run_test.sh $(1) $(CURDIR)/$(BUILD)/$(call test_build,$(1))/V$($(1)_TOP) \
+	  $(call test_timeout,$(1)) $(CURDIR)/$(BUILD)/$(1) $($(1)_ARGS)
+
+.PHONY: test-$(1)
+test-$(1):
+	@rm -f $(BUILD)/$(1)/result
+	@$(MAKE) --no-print-directory $(BUILD)/$(1)/result || true
+	@dv/test_summary.sh $(BUILD) $(KNOWN_FAILING) $(1):$(call test_build,$(1))
+endef
+$(foreach t,$(TESTS),$(eval $(call test_rules,$(t))))
+$(foreach t,$(UNIT_TESTS),$(eval unit-$(t): test-$(t)))
+.PHONY: $(addprefix unit-,$(UNIT_TESTS))
+
+.PHONY: test
+test:
+	@[ -n "$(strip $(TESTS))" ] || { echo "FAIL test: no test is declared"; exit 1; }
+	@rm -f $(foreach t,$(TESTS),$(BUILD)/$(t)/result)
+	@$(MAKE) --no-print-directory -k $(TEST_JOBS) $(foreach t,$(TESTS),$(BUILD)/$(t)/result) || true
+	@dv/test_summary.sh $(BUILD) $(KNOWN_FAILING) $(foreach t,$(TESTS),$(t):$(call test_build,$(t)))
+
+.PHONY: list-tests
+list-tests:
+	@for t in $(TESTS); do echo $$t; done
+
+# Mutants: deliberate test bugs, each applied to a copy of the tree
+.PHONY: mutants
+mutants:
+	@python3 dv/mutants/run.py --jobs $(JOBS)
+
+# Unit synthesis is written in syn/synth.mk
+ifeq ($(wildcard syn/synth.mk),)
+.PHONY: synth
+synth:
+	@echo "FAIL synth: syn/synth.mk is not present"; exit 1
+else
+include syn/synth.mk
+endif
+
+.PHONY: clean
+clean:
+	rm -rf $(BUILD)
+
+.PHONY: FORCE
+FORCE:

@@ -1,0 +1,34 @@
+#!/usr/bin/env bash
+# Runs one test binary in its own folder and records its outcome in "result"
+set -uo pipefail
+
+name=$1
+binary=$2
+timeout_seconds=$3
+run_dir=$4
+shift 4
+
+mkdir -p "$run_dir"
+cd "$run_dir"
+rm -f result
+
+start=$(date +%s)
+timeout --kill-after=10 "$timeout_seconds" "$binary" +verilator+rand+reset+2 "$@" > run.log 2>&1
+exit_code=$?
+elapsed=$(($(date +%s) - start))
+
+# Verilator's own closing report lines start with "- " and are not the test's
+last_line=$(grep -v '^- ' run.log | sed '/^[[:space:]]*$/d' | tail -n 1)
+
+if [ $exit_code -eq 124 ] || [ $exit_code -eq 137 ]; then
+  outcome="TIMEOUT after $timeout_seconds s"
+elif [ $exit_code -ne 0 ]; then
+  outcome="FAIL exit code $exit_code"
+elif [ "$last_line" != "PASS $name" ]; then
+  outcome="FAIL last line is not 'PASS $name'"
+else
+  outcome="PASS"
+fi
+
+echo "$outcome|$elapsed" > result
+echo "${outcome%% *} $name"

@@ -1,0 +1,50 @@
+// Assertions for mcq_fifo
+module mcq_fifo_chk #(
+    parameter  int unsigned DEPTH   = 4,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               push,
+    input logic               pop,
+    input logic               empty,
+    input logic               full,
+    input logic [COUNT_W-1:0] count
+);
+
+  // Handshake
+  push_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !full)
+  else $error("mcq_fifo: push while full");
+
+  pop_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty)
+  else $error("mcq_fifo: pop while empty");
+
+  // Occupancy
+  count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH)
+  else $error("mcq_fifo: count %0d above depth", count);
+
+  count_tracks :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (count == $past(
+      count
+  ) + COUNT_W'($past(
+      push
+  )) - COUNT_W'($past(
+      pop
+  ))))
+  else $error("mcq_fifo: count does not follow push and pop");
+
+  flags_match_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (empty == (count == '0)) && (full == (32'(count) == DEPTH)))
+  else $error("mcq_fifo: empty or full disagrees with count");
+
+  empty_after_reset :
+  assert property (@(posedge clk) !rst_n |=> empty)
+  else $error("mcq_fifo: not empty after reset");
+
+endmodule
