@@ -55,7 +55,7 @@ module mcq_csr_acc
       int unsigned kind, class_t tclass, logic rx_cell, class_t rx_class, logic congestion_drop,
       logic quarantine_drop, class_t drop_class, logic nodest_drop, class_t nodest_class,
       logic oq_poison_drop, class_t oq_poison_class, logic tx_cell, class_t tx_class);
-    unique case (kind)
+    case (kind)
       RX_CELLS: return rx_cell && rx_class == tclass;
       TX_CELLS: return tx_cell && tx_class == tclass;
       CONGESTION_DROPS: return congestion_drop && drop_class == tclass;

@@ -69,7 +69,7 @@ module mcq_csr_apb
       ready_q   <= 1'b0;
       error_q   <= 1'b0;
       rdata_q   <= '0;
-      unique case (state)
+      case (state)
         APB_IDLE: begin
           if (psel) begin
             state     <= APB_BUSY;

@@ -254,7 +254,7 @@ module mcq_csr_counters
 
   // Add stage
   always_comb begin
-    unique case (add_source)
+    case (add_source)
       OLD_FROM_RAM:  old_value = ram_data;
       OLD_FROM_SUM:  old_value = write_value;
       OLD_FROM_HELD: old_value = add_held;

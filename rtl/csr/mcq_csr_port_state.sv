@@ -38,7 +38,7 @@ module mcq_csr_port_state
       state       <= PORT_DOWN;
       down_cycles <= '0;
     end else begin
-      unique case (state)
+      case (state)
         PORT_DOWN: begin
           if (may_run && down_cycles >= up_min) begin
             state       <= PORT_UP;
