@@ -1,0 +1,804 @@
+// Unit testbench of mcq_request_agg with engine and buffer models
+
+// Model indices are int throughout, and only their low bits address the arrays
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_request_agg;
+  import mcq_pkg::*;
+
+  localparam int N = NUM_PORTS;
+  localparam int C = NUM_CLASSES;
+  localparam int K = MAX_INFLIGHT;
+  localparam int MAX_LATENCY = 16;
+  localparam int COUNT_MAX = SCHED_COUNT_MAX;
+  localparam int NONE = -1;
+
+  import "DPI-C" function void tb_report(
+    input int    failures,
+    input string reason
+  );
+
+  // Run settings
+  string test_name;
+  string seed_name;
+  int unsigned seed;
+  longint run_cycles;
+  int match_delay;
+  int arrival_percent;
+  int step_percent;
+  int take_percent;
+
+  // Clock, reset and DUT links
+  logic clk;
+  logic rst_n;
+  phase_t phase;
+
+  mcq_cfg_if cfg ();
+  mcq_sched_count_if count_link[N] ();
+  mcq_bp_if bp_link[N] ();
+  mcq_snapshot_if snapshot ();
+  mcq_issue_if issue ();
+
+  logic [N-1:0] drv_inc_valid;
+  voq_t [N-1:0] drv_inc_voq;
+  class_mask_t [N-1:0] drv_bp;
+
+  for (genvar p = 0; p < N; p++) begin : g_link
+    assign count_link[p].inc_valid = drv_inc_valid[p];
+    assign count_link[p].inc_voq   = drv_inc_voq[p];
+    assign bp_link[p].bp           = drv_bp[p];
+  end
+
+  mcq_slot_timer u_slot_timer (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .phase(phase)
+  );
+
+  mcq_request_agg dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .phase   (phase),
+      .cfg     (cfg.unit),
+      .count   (count_link),
+      .bp      (bp_link),
+      .snapshot(snapshot.agg),
+      .issue   (issue.sink)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Failures
+  int failures;
+  string first_failure;
+
+  function automatic void fail(string message);
+    if (failures == 0) begin
+      first_failure = message;
+    end
+    failures++;
+    if (failures <= 10) begin
+      $display("[%0t] error: %s", $time, message);
+    end
+  endfunction
+
+  // Seeds have names, hashed here with FNV-1a
+  function automatic int unsigned hash_name(string name);
+    int unsigned value;
+    value = 32'h811C_9DC5;
+    for (int index = 0; index < name.len(); index++) begin
+      value = (value ^ int'(name[index])) * 32'h0100_0193;
+    end
+    return value;
+  endfunction
+
+  function automatic int random_below(int limit);
+    return (limit <= 1) ? 0 : int'($urandom % limit);
+  endfunction
+
+  function automatic bit chance(int percent);
+    return random_below(100) < percent;
+  endfunction
+
+  // Buffer model: cells waiting (len, lowered at issue) and the schedulable
+  // count as the buffer sent it (ref_count), which is the reference for s
+  int len[N][N][C];
+  int ref_count[N][N][C];
+
+  // Engine model: one slot per matching in flight
+  bit slot_busy[K];
+  longint slot_issue_at[K];
+  longint slot_start[K];
+  bit slot_req[K][N][N];
+  class_t slot_class[K][N][N];
+  int slot_dest[K][N];
+  int slot_src[K][N];
+  bit slot_mcast[K][N];
+  longint next_matching;
+  longint last_issue_at;
+
+  function automatic bit holds(int k, int i, int j);
+    if (!slot_busy[k]) begin
+      return 1'b0;
+    end
+    if (slot_dest[k][i] == j) begin
+      return 1'b1;
+    end
+    return slot_req[k][i][j] && slot_dest[k][i] == NONE && slot_src[k][j] == NONE && !slot_mcast[k][i];
+  endfunction
+
+  // Masks and levels, as driven in this cycle and in the one before
+  bit cur_up[N];
+  bit prev_up[N];
+  bit cur_bp[N][C];
+  bit prev_bp[N][C];
+  bit cur_enable[C];
+  bit prev_enable[C];
+  int cur_level[C];
+  int prev_level[C];
+
+  // Expected snapshot, computed in the odd cycle
+  bit expect_valid;
+  bit expect_req[N][N];
+  int expect_class[N][N];
+  int expect_level[N][N];
+  int expect_count[N][N];
+
+  // Directed-test statistics
+  longint cycle;
+  int snapshots;
+  int snapshots_watched;
+  int single_requests[4];
+  int snapshots_with_any;
+  int cells_issued;
+  longint first_issue_cycle;
+  longint last_issue_cycle;
+  longint reset_at;
+  bit watch;
+
+  // Core reset at the start and, in the random test, once in mid-traffic
+  longint reset_cycle;
+
+  function automatic bit in_reset(longint at);
+    return at < 5 || (reset_cycle >= 0 && at >= reset_cycle && at < reset_cycle + 4);
+  endfunction
+
+  // Plus arguments and settings per test
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "default";
+    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
+    // Cycles from registering a snapshot to the engine's first matches, or -1
+    // for a random delay per matching
+    if (!$value$plusargs("match_delay=%d", match_delay)) match_delay = -1;
+    seed = hash_name(seed_name);
+    void'($urandom(seed));
+    arrival_percent = 30;
+    step_percent = 60;
+    take_percent = 40;
+    $display("test %s seed %s (%0d) ports %0d match_delay %0d", test_name, seed_name, seed, N,
+             match_delay);
+  end
+
+  // Watchdog
+  initial begin
+    #1;
+    repeat (int'(run_cycles) + 1000) @(posedge clk);
+    fail("watchdog: run did not end");
+    tb_report(failures, first_failure);
+    $finish;
+  end
+
+  task automatic reset_models();
+    for (int i = 0; i < N; i++) begin
+      for (int j = 0; j < N; j++) begin
+        for (int c = 0; c < C; c++) begin
+          len[i][j][c] = 0;
+          ref_count[i][j][c] = 0;
+        end
+      end
+    end
+    for (int k = 0; k < K; k++) begin
+      slot_busy[k] = 1'b0;
+    end
+    expect_valid  = 1'b0;
+    last_issue_at = 0;
+  endtask
+
+  // Reference snapshot from the counts and holds of this cycle and the masks
+  // of the cycle before
+  task automatic compute_expected();
+    for (int i = 0; i < N; i++) begin
+      for (int j = 0; j < N; j++) begin
+        int best;
+        best = NONE;
+        for (int c = 0; c < C; c++) begin
+          int holders;
+          bit open;
+          holders = 0;
+          for (int k = 0; k < K; k++) begin
+            if (holds(k, i, j) && slot_class[k][i][j] == class_t'(c)) begin
+              holders++;
+            end
+          end
+          open = prev_enable[c] && !prev_bp[j][c] && prev_up[i] && prev_up[j];
+          if (ref_count[i][j][c] > holders && open) begin
+            if (best == NONE || prev_level[c] >= prev_level[best]) begin
+              best = c;
+            end
+          end
+        end
+        expect_req[i][j]   = best != NONE;
+        expect_class[i][j] = (best == NONE) ? 0 : best;
+        expect_level[i][j] = (best == NONE) ? 0 : prev_level[best];
+        expect_count[i][j] = (best == NONE) ? 0 : ref_count[i][j][best];
+      end
+    end
+    expect_valid = 1'b1;
+  endtask
+
+  task automatic check_snapshot();
+    for (int i = 0; i < N; i++) begin
+      for (int j = 0; j < N; j++) begin
+        bit req;
+        req = snapshot.req[i][j];
+        if (!expect_valid) begin
+          if (req) begin
+            fail($sformatf("first snapshot after reset requests input %0d output %0d", i, j));
+          end
+        end else if (req != expect_req[i][j]) begin
+          fail($sformatf(
+               "cycle %0d input %0d output %0d: req %0b, model %0b",
+               cycle,
+               i,
+               j,
+               req,
+               expect_req[i][j]
+               ));
+        end else if (req && (int'(snapshot.req_class[i][j]) != expect_class[i][j] ||
+                             int'(snapshot.req_level[i][j]) != expect_level[i][j] ||
+                             int'(snapshot.req_count[i][j]) != expect_count[i][j])) begin
+          fail($sformatf(
+               "cycle %0d input %0d output %0d: class %0d level %0d count %0d, model %0d %0d %0d",
+               cycle,
+               i,
+               j,
+               snapshot.req_class[i][j],
+               snapshot.req_level[i][j],
+               snapshot.req_count[i][j],
+               expect_class[i][j],
+               expect_level[i][j],
+               expect_count[i][j]
+               ));
+        end
+      end
+    end
+  endtask
+
+  // No pair is held by more matchings in a class than its count allows
+  task automatic check_holds();
+    for (int i = 0; i < N; i++) begin
+      for (int j = 0; j < N; j++) begin
+        int holders[C];
+        for (int c = 0; c < C; c++) begin
+          holders[c] = 0;
+        end
+        for (int k = 0; k < K; k++) begin
+          if (holds(k, i, j)) begin
+            holders[slot_class[k][i][j]]++;
+          end
+        end
+        for (int c = 0; c < C; c++) begin
+          if (holders[c] > ref_count[i][j][c]) begin
+            fail($sformatf(
+                 "cycle %0d input %0d output %0d class %0d held by %0d with count %0d",
+                 cycle,
+                 i,
+                 j,
+                 c,
+                 holders[c],
+                 ref_count[i][j][c]
+                 ));
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic apply_issue();
+    if (!issue.valid) begin
+      return;
+    end
+    for (int i = 0; i < N; i++) begin
+      issue_in_t entry;
+      entry = issue.by_input[i];
+      if (entry.valid && !entry.mcast) begin
+        if (len[i][entry.dest][entry.tclass] == 0) begin
+          fail($sformatf(
+               "cycle %0d input %0d output %0d class %0d issued with no cell left",
+               cycle,
+               i,
+               entry.dest,
+               entry.tclass
+               ));
+        end else begin
+          len[i][entry.dest][entry.tclass]--;
+        end
+        if (ref_count[i][entry.dest][entry.tclass] == 0) begin
+          fail($sformatf(
+               "cycle %0d input %0d output %0d class %0d issued at count zero",
+               cycle,
+               i,
+               entry.dest,
+               entry.tclass
+               ));
+        end else begin
+          ref_count[i][entry.dest][entry.tclass]--;
+        end
+        cells_issued++;
+        if (cells_issued == 1) begin
+          first_issue_cycle = cycle;
+        end
+        last_issue_cycle = cycle;
+      end
+    end
+    for (int k = 0; k < K; k++) begin
+      if (slot_busy[k] && slot_issue_at[k] == cycle) begin
+        slot_busy[k] = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic apply_increments();
+    for (int i = 0; i < N; i++) begin
+      if (drv_inc_valid[i]) begin
+        int j;
+        int c;
+        j = int'(drv_inc_voq[i]) / C;
+        c = int'(drv_inc_voq[i]) % C;
+        ref_count[i][j][c]++;
+      end
+    end
+  endtask
+
+  // One matching step: take requested pairs whose input and output are free
+  task automatic match_step(int k, int percent);
+    int order[$];
+    for (int index = 0; index < N * N; index++) begin
+      order.push_back(index);
+    end
+    order.shuffle();
+    foreach (order[index]) begin
+      int i;
+      int j;
+      i = order[index] / N;
+      j = order[index] % N;
+      if (slot_req[k][i][j] && slot_dest[k][i] == NONE && slot_src[k][j] == NONE &&
+          !slot_mcast[k][i] && chance(
+              percent
+          )) begin
+        slot_dest[k][i] = j;
+        slot_src[k][j]  = i;
+      end
+    end
+  endtask
+
+  // Directed engine policies: take only input 0 to output 0, take nothing
+  // and then everything, or take everything
+  task automatic directed_step(int k);
+    case (test_name)
+      "three_single": begin
+        if (slot_req[k][0][0]) begin
+          slot_dest[k][0] = 0;
+          slot_src[k][0]  = 0;
+        end
+      end
+      "one_cell": begin
+        if (cycle >= run_cycles / 2) begin
+          match_step(k, 100);
+        end
+      end
+      "drain": match_step(k, 100);
+      default: match_step(k, take_percent);
+    endcase
+  endtask
+
+  task automatic capture_snapshot(output int k);
+    int free_slots[$];
+    longint latency;
+    int delay;
+    for (int slot = 0; slot < K; slot++) begin
+      if (!slot_busy[slot]) begin
+        free_slots.push_back(slot);
+      end
+    end
+    if (free_slots.size() == 0) begin
+      fail($sformatf("cycle %0d: more than %0d matchings in flight", cycle, K));
+      k = NONE;
+      return;
+    end
+    k = free_slots[random_below(free_slots.size())];
+    slot_busy[k] = 1'b1;
+    next_matching++;
+    latency = longint'(MAX_LATENCY);
+    if (test_name == "random") begin
+      latency = 2 * (2 + longint'(random_below(MAX_LATENCY / 2 - 1)));
+    end
+    slot_issue_at[k] = (cycle + latency > last_issue_at + 2) ? cycle + latency : last_issue_at + 2;
+    last_issue_at = slot_issue_at[k];
+    for (int i = 0; i < N; i++) begin
+      slot_dest[k][i]  = NONE;
+      slot_src[k][i]   = NONE;
+      slot_mcast[k][i] = 1'b0;
+      for (int j = 0; j < N; j++) begin
+        slot_req[k][i][j]   = snapshot.req[i][j];
+        slot_class[k][i][j] = snapshot.req_class[i][j];
+      end
+    end
+    delay = (match_delay >= 0) ? match_delay : random_below(6);
+    slot_start[k] = cycle + longint'(delay);
+    if (slot_start[k] == cycle) begin
+      directed_step(k);
+    end
+  endtask
+
+  task automatic engine_steps(int captured);
+    for (int k = 0; k < K; k++) begin
+      if (slot_busy[k] && k != captured && slot_issue_at[k] > cycle && cycle >= slot_start[k]) begin
+        if (test_name == "random") begin
+          if (chance(step_percent)) begin
+            match_step(k, take_percent);
+          end
+          // Multicast busies a free input now and then
+          if (chance(5)) begin
+            int i;
+            i = random_below(N);
+            if (slot_dest[k][i] == NONE) begin
+              slot_mcast[k][i] = 1'b1;
+            end
+          end
+        end else begin
+          directed_step(k);
+        end
+      end
+    end
+  endtask
+
+  // Arrivals per test
+  task automatic arrivals();
+    case (test_name)
+      "random": begin
+        for (int i = 0; i < N; i++) begin
+          if (chance(arrival_percent)) begin
+            // A few hot VOQs keep the counts low and contested
+            int j;
+            int c;
+            j = chance(50) ? (i + 1) % N : random_below(N);
+            c = chance(50) ? 0 : random_below(C);
+            len[i][j][c]++;
+          end
+        end
+      end
+      "three_single": begin
+        if (cycle == reset_at + 3) begin
+          for (int j = 1; j <= 3; j++) begin
+            len[0][j][0] = 1;
+          end
+        end
+        if (len[0][0][0] < 3 * COUNT_MAX) begin
+          len[0][0][0]++;
+        end
+      end
+      "one_cell": begin
+        if (cycle == reset_at + 3) begin
+          len[0][1][2] = 1;
+        end
+      end
+      "drain": begin
+        if (cycle == reset_at + 3) begin
+          len[0][1][5] = 40;
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Buffer increments: one per input per cycle, for a VOQ whose count is
+  // below min(len, 15)
+  task automatic choose_increments(output logic [N-1:0] valid, output voq_t [N-1:0] voq);
+    for (int i = 0; i < N; i++) begin
+      int candidates[$];
+      for (int v = 0; v < N * C; v++) begin
+        int j;
+        int c;
+        int target;
+        j = v / C;
+        c = v % C;
+        target = (len[i][j][c] < COUNT_MAX) ? len[i][j][c] : COUNT_MAX;
+        if (ref_count[i][j][c] < target) begin
+          candidates.push_back(v);
+        end
+      end
+      valid[i] = candidates.size() > 0 && (test_name != "random" || chance(80));
+      voq[i]   = valid[i] ? voq_t'(candidates[random_below(candidates.size())]) : voq_t'($urandom);
+    end
+  endtask
+
+  task automatic change_masks();
+    for (int c = 0; c < C; c++) begin
+      prev_enable[c] = cur_enable[c];
+      prev_level[c]  = cur_level[c];
+    end
+    for (int p = 0; p < N; p++) begin
+      prev_up[p] = cur_up[p];
+      for (int c = 0; c < C; c++) begin
+        prev_bp[p][c] = cur_bp[p][c];
+      end
+    end
+    if (test_name != "random") begin
+      return;
+    end
+    for (int p = 0; p < N; p++) begin
+      if (chance(1)) begin
+        cur_up[p] = !cur_up[p] || chance(50);
+      end
+      for (int c = 0; c < C; c++) begin
+        if (chance(3)) begin
+          cur_bp[p][c] = !cur_bp[p][c] && chance(50);
+        end
+      end
+    end
+    for (int c = 0; c < C; c++) begin
+      if (chance(1)) begin
+        cur_enable[c] = !cur_enable[c] || chance(70);
+      end
+      if (chance(1)) begin
+        cur_level[c] = random_below(1 << LEVEL_W);
+      end
+    end
+  endtask
+
+  task automatic drive(input logic [N-1:0] inc_valid, input voq_t [N-1:0] inc_voq);
+    logic [K-1:0] hold_valid;
+    logic [K-1:0][N-1:0][N-1:0] hold;
+    class_t [K-1:0][N-1:0][N-1:0] hold_class;
+    issue_in_t [N-1:0] by_input;
+    logic issue_valid;
+    global_cfg_t glb;
+    class_cfg_t [C-1:0] cls;
+    logic [$bits(global_cfg_t)-1:0] glb_noise;
+    logic [$bits(class_cfg_t)*C-1:0] cls_noise;
+
+    // Holds, with noise wherever the engine's value is a don't-care
+    for (int k = 0; k < K; k++) begin
+      hold_valid[k] = slot_busy[k];
+      for (int i = 0; i < N; i++) begin
+        for (int j = 0; j < N; j++) begin
+          hold[k][i][j] = slot_busy[k] ? holds(k, i, j) : 1'($urandom);
+          hold_class[k][i][j] = holds(k, i, j) ? slot_class[k][i][j] : class_t'($urandom);
+        end
+      end
+    end
+
+    // Issue of the matching whose turn is the next cycle
+    issue_valid = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      by_input[i] = issue_in_t'($bits(issue_in_t)'($urandom));
+      if (test_name != "random") begin
+        by_input[i].valid = 1'b0;
+      end
+    end
+    for (int k = 0; k < K; k++) begin
+      if (slot_busy[k] && slot_issue_at[k] == cycle + 1) begin
+        issue_valid = 1'b1;
+        for (int i = 0; i < N; i++) begin
+          by_input[i].valid = slot_dest[k][i] != NONE || slot_mcast[k][i];
+          by_input[i].mcast = slot_dest[k][i] == NONE;
+          by_input[i].dest = (slot_dest[k][i] != NONE) ? port_t'(slot_dest[k][i]) : by_input[i].dest;
+          by_input[i].tclass = (slot_dest[k][i] != NONE) ? slot_class[k][i][slot_dest[k][i]] :
+              by_input[i].tclass;
+        end
+      end
+    end
+
+    // Fields the unit does not use are noise
+    for (int b = 0; b < $bits(glb); b++) begin
+      glb_noise[b] = 1'($urandom);
+    end
+    for (int b = 0; b < $bits(cls); b++) begin
+      cls_noise[b] = 1'($urandom);
+    end
+    glb = glb_noise;
+    cls = cls_noise;
+    for (int c = 0; c < C; c++) begin
+      glb.class_enable[c] = cur_enable[c];
+      cls[c].level = level_t'(cur_level[c]);
+    end
+
+    drv_inc_valid <= inc_valid;
+    drv_inc_voq <= inc_voq;
+    snapshot.hold_valid <= hold_valid;
+    snapshot.hold <= hold;
+    snapshot.hold_class <= hold_class;
+    issue.valid <= issue_valid;
+    issue.plane <= 1'($urandom);
+    issue.by_input <= by_input;
+    for (int p = 0; p < N; p++) begin
+      for (int c = 0; c < C; c++) begin
+        drv_bp[p][c] <= cur_bp[p][c];
+      end
+      cfg.port_up[p] <= cur_up[p];
+    end
+    cfg.glb <= glb;
+    cfg.cls <= cls;
+  endtask
+
+  // Directed expectations, evaluated on every snapshot
+  task automatic watch_snapshot();
+    snapshots++;
+    if (!watch) begin
+      return;
+    end
+    snapshots_watched++;
+    case (test_name)
+      "three_single": begin
+        for (int j = 1; j <= 3; j++) begin
+          if (snapshot.req[0][j]) begin
+            single_requests[j]++;
+          end
+        end
+        if (snapshot.req[0][1] || snapshot.req[0][2] || snapshot.req[0][3]) begin
+          snapshots_with_any++;
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic final_checks();
+    case (test_name)
+      "three_single": begin
+        // Matching m's first matches show in its holds match_delay + 1 cycles
+        // after its snapshot. Until then m holds all three cells, so the next
+        // (match_delay + 1) / 2 snapshots cannot request them and each cell
+        // is requested once per period of that many snapshots plus one.
+        int period;
+        int needed;
+        period = (match_delay + 1) / 2 + 1;
+        needed = snapshots_watched / period;
+        $display("three_single: of %0d snapshots, %0d %0d %0d request cells 1 2 3, %0d any",
+                 snapshots_watched, single_requests[1], single_requests[2], single_requests[3],
+                 snapshots_with_any);
+        if (snapshots_watched < 100) begin
+          fail($sformatf("three single cells: only %0d snapshots watched", snapshots_watched));
+        end
+        for (int j = 1; j <= 3; j++) begin
+          if (single_requests[j] < needed) begin
+            fail($sformatf(
+                 "single cell for output %0d requested in %0d of %0d snapshots, need %0d",
+                 j,
+                 single_requests[j],
+                 snapshots_watched,
+                 needed
+                 ));
+          end
+        end
+      end
+      "one_cell": begin
+        if (cells_issued != 1 || len[0][1][2] != 0) begin
+          fail($sformatf("one cell: %0d issued, %0d left", cells_issued, len[0][1][2]));
+        end
+      end
+      "drain": begin
+        // One cell per matching: 40 cells over 39 gaps of two cycles
+        $display("drain: %0d cells issued from cycle %0d to %0d", cells_issued, first_issue_cycle,
+                 last_issue_cycle);
+        if (cells_issued != 40 || last_issue_cycle - first_issue_cycle != 2 * 39) begin
+          fail($sformatf(
+               "drain: %0d cells from cycle %0d to %0d",
+               cells_issued,
+               first_issue_cycle,
+               last_issue_cycle
+               ));
+        end
+      end
+      default: begin
+        $display("random: %0d snapshots, %0d cells issued", snapshots, cells_issued);
+        // Guards against a run in which the models stalled and checked little
+        if (cells_issued < int'(run_cycles / 20)) begin
+          fail($sformatf("random: only %0d cells issued", cells_issued));
+        end
+      end
+    endcase
+  endtask
+
+  // Main loop: check what the DUT showed in this cycle, advance the models on
+  // the clock edge and drive the next cycle
+  initial begin
+    logic [N-1:0] inc_valid;
+    voq_t [N-1:0] inc_voq;
+    int captured;
+
+    failures = 0;
+    cycle = 0;
+    next_matching = 0;
+    cells_issued = 0;
+    snapshots = 0;
+    snapshots_watched = 0;
+    snapshots_with_any = 0;
+    for (int j = 0; j < 4; j++) begin
+      single_requests[j] = 0;
+    end
+    watch = 1'b0;
+    reset_at = 0;
+    reset_cycle = (test_name == "random") ? run_cycles / 2 + longint'(random_below(100)) : -1;
+    rst_n <= 1'b0;
+    for (int c = 0; c < C; c++) begin
+      cur_enable[c] = 1'b1;
+      cur_level[c]  = (test_name == "random") ? random_below(1 << LEVEL_W) : 0;
+    end
+    for (int p = 0; p < N; p++) begin
+      cur_up[p] = 1'b1;
+      for (int c = 0; c < C; c++) begin
+        cur_bp[p][c] = 1'b0;
+      end
+    end
+    change_masks();
+    reset_models();
+
+    drv_inc_valid <= '0;
+    drv_inc_voq <= '0;
+    issue.valid <= 1'b0;
+    snapshot.hold_valid <= '0;
+
+    while (cycle < run_cycles) begin
+      @(posedge clk);
+      if (!rst_n) begin
+        reset_models();
+        reset_at = cycle + 1;
+      end else begin
+        if (snapshot.snap_valid) begin
+          check_snapshot();
+          watch_snapshot();
+        end
+        if (phase[0]) begin
+          compute_expected();
+        end
+        check_holds();
+        apply_issue();
+        apply_increments();
+        captured = NONE;
+        if (snapshot.snap_valid) begin
+          capture_snapshot(captured);
+        end
+        engine_steps(captured);
+      end
+      arrivals();
+
+      // Access in the first cycle after a reset: a cell at every input
+      if (in_reset(cycle) && !in_reset(cycle + 1) && test_name == "random") begin
+        for (int i = 0; i < N; i++) begin
+          len[i][(i+1)%N][0]++;
+        end
+      end
+
+      change_masks();
+      choose_increments(inc_valid, inc_voq);
+      if (in_reset(cycle + 1)) begin
+        inc_valid = '0;
+      end
+      drive(inc_valid, inc_voq);
+      watch = cycle >= reset_at + 40 && cycle < run_cycles - 40;
+      rst_n <= !in_reset(cycle + 1);
+      cycle++;
+    end
+
+    final_checks();
+    tb_report(failures, first_failure);
+    $finish;
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,22 @@
+bind mcq_request_agg mcq_request_agg_chk u_request_agg_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .phase         (phase),
+    .class_enable  (cfg.glb.class_enable),
+    .class_cfg     (cfg.cls),
+    .port_up       (cfg.port_up),
+    .bp_class      (bp_class),
+    .inc_valid     (inc_valid),
+    .inc_voq       (inc_voq),
+    .issue_valid   (issue.valid),
+    .issue_by_input(issue.by_input),
+    .slot_valid    (slot_valid),
+    .slot_hold     (slot_hold),
+    .slot_class    (slot_class),
+    .sched_count   (sched_count),
+    .snap_valid    (snapshot.snap_valid),
+    .snap_req      (snap_req),
+    .snap_class    (snap_class),
+    .snap_level    (snap_level),
+    .snap_count    (snap_count)
+);

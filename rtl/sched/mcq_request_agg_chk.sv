@@ -1,0 +1,271 @@
+// Assertions for mcq_request_agg. The expected snapshot is recomputed here
+// from the counts, holds and masks by a plain scan, independently of the
+// ranking matrix in the design.
+module mcq_request_agg_chk
+  import mcq_pkg::*;
+(
+    input logic   clk,
+    input logic   rst_n,
+    input phase_t phase,
+
+    input class_mask_t                   class_enable,
+    input class_cfg_t  [NUM_CLASSES-1:0] class_cfg,
+    input port_mask_t                    port_up,
+    input class_mask_t [  NUM_PORTS-1:0] bp_class,
+
+    input logic      [NUM_PORTS-1:0] inc_valid,
+    input voq_t      [NUM_PORTS-1:0] inc_voq,
+    input logic                      issue_valid,
+    input issue_in_t [NUM_PORTS-1:0] issue_by_input,
+
+    input logic   [MAX_INFLIGHT-1:0]                               slot_valid,
+    input logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] slot_hold,
+    input class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] slot_class,
+
+    input sched_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] sched_count,
+
+    input logic                                        snap_valid,
+    input logic         [NUM_PORTS-1:0][NUM_PORTS-1:0] snap_req,
+    input class_t       [NUM_PORTS-1:0][NUM_PORTS-1:0] snap_class,
+    input level_t       [NUM_PORTS-1:0][NUM_PORTS-1:0] snap_level,
+    input sched_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] snap_count
+);
+
+  typedef struct packed {
+    logic   found;
+    port_t  input_port;
+    port_t  output_port;
+    class_t tclass;
+  } where_t;
+
+  // Count bounds
+  where_t underflow;
+  where_t overflow;
+
+  always_comb begin
+    underflow = '0;
+    overflow  = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          logic up;
+          logic down;
+          up = inc_valid[i] && inc_voq[i] == voq_index(port_t'(j), class_t'(c));
+          down = issue_valid && issue_by_input[i].valid && !issue_by_input[i].mcast &&
+              issue_by_input[i].dest == port_t'(j) && issue_by_input[i].tclass == class_t'(c);
+          if (down && !up && sched_count[i][j][c] == '0 && !underflow.found) begin
+            underflow = '{1'b1, port_t'(i), port_t'(j), class_t'(c)};
+          end
+          if (up && !down && sched_count[i][j][c] == sched_count_t'(SCHED_COUNT_MAX) &&
+              !overflow.found) begin
+            overflow = '{1'b1, port_t'(i), port_t'(j), class_t'(c)};
+          end
+        end
+      end
+    end
+  end
+
+  count_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !underflow.found)
+  else
+    $error(
+        "request_agg: issue at zero count, input %0d output %0d class %0d",
+        underflow.input_port,
+        underflow.output_port,
+        underflow.tclass
+    );
+
+  count_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !overflow.found)
+  else
+    $error(
+        "request_agg: increment at count %0d, input %0d output %0d class %0d",
+        SCHED_COUNT_MAX,
+        overflow.input_port,
+        overflow.output_port,
+        overflow.tclass
+    );
+
+  // Snapshot timing. This one must hold in reset too, so it has no disable.
+  snap_never_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !snap_valid)
+  else $error("request_agg: snap_valid during reset");
+
+  snap_on_even_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_valid == !phase[0])
+  else $error("request_agg: snap_valid %0b at phase %0d", snap_valid, phase);
+
+  // Masks and levels one cycle back, as the compute cycle sees them
+  class_mask_t [  NUM_PORTS-1:0] open_before;
+  port_mask_t                    up_before;
+  level_t      [NUM_CLASSES-1:0] level_before;
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      open_before[j] <= class_enable & ~bp_class[j] & {NUM_CLASSES{port_up[j]}};
+    end
+    up_before <= port_up;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      level_before[c] <= class_cfg[c].level;
+    end
+  end
+
+  // Expected snapshot, computed in the odd cycle from that cycle's counts and
+  // holds. free[i][j][c] is set where the count exceeds the holds in flight.
+  logic expect_valid;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] expect_req;
+  class_t [NUM_PORTS-1:0][NUM_PORTS-1:0] expect_class;
+  level_t [NUM_PORTS-1:0][NUM_PORTS-1:0] expect_level;
+  sched_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] expect_count;
+  class_mask_t [NUM_PORTS-1:0][NUM_PORTS-1:0] free;
+  class_mask_t [NUM_PORTS-1:0][NUM_PORTS-1:0] open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expect_valid <= 1'b0;
+    end else if (phase[0]) begin
+      expect_valid <= 1'b1;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          logic   found;
+          class_t best;
+          found = 1'b0;
+          best  = '0;
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            int holders;
+            holders = 0;
+            for (int k = 0; k < MAX_INFLIGHT; k++) begin
+              if (slot_valid[k] && slot_hold[k][i][j] && slot_class[k][i][j] == class_t'(c)) begin
+                holders++;
+              end
+            end
+            free[i][j][c] <= int'(sched_count[i][j][c]) > holders;
+            open[i][j][c] <= open_before[j][c] && up_before[i];
+            if (int'(sched_count[i][j][c]) > holders && open_before[j][c] && up_before[i]) begin
+              // Later classes win ties, so >= keeps the higher class number
+              if (!found || level_before[c] >= level_before[best]) begin
+                best = class_t'(c);
+              end
+              found = 1'b1;
+            end
+          end
+          expect_req[i][j]   <= found;
+          expect_class[i][j] <= best;
+          expect_level[i][j] <= found ? level_before[best] : '0;
+          expect_count[i][j] <= found ? sched_count[i][j][best] : '0;
+        end
+      end
+    end
+  end
+
+  where_t not_free;
+  where_t masked;
+  where_t mismatch;
+
+  always_comb begin
+    not_free = '0;
+    masked   = '0;
+    mismatch = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if (snap_req[i][j] && !free[i][j][snap_class[i][j]] && !not_free.found) begin
+          not_free = '{1'b1, port_t'(i), port_t'(j), snap_class[i][j]};
+        end
+        if (snap_req[i][j] && !open[i][j][snap_class[i][j]] && !masked.found) begin
+          masked = '{1'b1, port_t'(i), port_t'(j), snap_class[i][j]};
+        end
+        if ((snap_req[i][j] != expect_req[i][j] ||
+             (snap_req[i][j] && (snap_class[i][j] != expect_class[i][j] ||
+                                 snap_level[i][j] != expect_level[i][j] ||
+                                 snap_count[i][j] != expect_count[i][j]))) && !mismatch.found) begin
+          mismatch = '{1'b1, port_t'(i), port_t'(j), expect_class[i][j]};
+        end
+      end
+    end
+  end
+
+  // The first snapshot after reset is the empty reset value
+  snap_empty_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_valid && !expect_valid |-> snap_req == '0)
+  else $error("request_agg: first snapshot after reset not empty");
+
+  snap_request_free :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_valid && expect_valid |-> !not_free.found)
+  else
+    $error(
+        "request_agg: request input %0d output %0d class %0d without a count above its holds",
+        not_free.input_port,
+        not_free.output_port,
+        not_free.tclass
+    );
+
+  snap_request_unmasked :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_valid && expect_valid |-> !masked.found)
+  else
+    $error(
+        "request_agg: request input %0d output %0d class %0d for a port down or a class masked",
+        masked.input_port,
+        masked.output_port,
+        masked.tclass
+    );
+
+  snap_matches_model :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_valid && expect_valid |-> !mismatch.found)
+  else
+    $error(
+        "request_agg: snapshot differs at input %0d output %0d (expected req %0b class %0d)",
+        mismatch.input_port,
+        mismatch.output_port,
+        expect_req[mismatch.input_port][mismatch.output_port],
+        mismatch.tclass
+    );
+
+  // The design counts the holds of the matching presented in the cycle before
+  // it computes, so the engine must show that matching in a slot by then. Its
+  // holds are a subset of the snapshot's requests in their classes, and a
+  // request it does not hold has its input or output in a held (matched) pair.
+  // This assumes that no multicast claim of the matching shows in that first
+  // cycle, which holds while early allocation is registered a cycle later.
+  logic last_snap_valid;
+  logic last_snap_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_snap_valid <= 1'b0;
+    end else begin
+      last_snap_valid <= snap_valid;
+    end
+  end
+
+  always_comb begin
+    last_snap_seen = 1'b0;
+    for (int k = 0; k < MAX_INFLIGHT; k++) begin
+      port_mask_t row_held;
+      port_mask_t column_held;
+      logic       fits;
+      row_held    = '0;
+      column_held = '0;
+      fits        = slot_valid[k];
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          if (slot_hold[k][i][j]) begin
+            row_held[i]    = 1'b1;
+            column_held[j] = 1'b1;
+            fits = fits && snap_req[i][j] && slot_class[k][i][j] == snap_class[i][j];
+          end
+        end
+      end
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          fits = fits && (!snap_req[i][j] || slot_hold[k][i][j] || row_held[i] || column_held[j]);
+        end
+      end
+      last_snap_seen = last_snap_seen || fits;
+    end
+  end
+
+  last_snapshot_held :
+  assert property (@(posedge clk) disable iff (!rst_n) last_snap_valid |-> last_snap_seen)
+  else $error("request_agg: no slot holds the last snapshot in the cycle after it");
+
+endmodule

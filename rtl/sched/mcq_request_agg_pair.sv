@@ -1,0 +1,109 @@
+// One input-output pair of request aggregation. It keeps the schedulable
+// counts of the pair's eight class VOQs, compares each with the number of
+// matchings in flight that hold the pair in that class, and picks the
+// highest-ranked class that is still free and not masked. The result is
+// registered into the pair's slice of the snapshot when load is high.
+module mcq_request_agg_pair
+  import mcq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic load,
+
+    input class_mask_t increment,
+    input class_mask_t decrement,
+
+    input logic   [MAX_INFLIGHT-1:0] held,
+    input class_t [MAX_INFLIGHT-1:0] held_class,
+
+    input class_mask_t                   open,
+    input class_mask_t [NUM_CLASSES-1:0] outranks,
+    input level_t      [NUM_CLASSES-1:0] level,
+
+    output sched_count_t [NUM_CLASSES-1:0] count,
+    output logic                           req,
+    output class_t                         req_class,
+    output level_t                         req_level,
+    output sched_count_t                   req_count
+);
+
+  localparam int unsigned HOLD_COUNT_W = $clog2(MAX_INFLIGHT + 1);
+  localparam int unsigned COMPARE_W = (HOLD_COUNT_W > SCHED_COUNT_W) ? HOLD_COUNT_W : SCHED_COUNT_W;
+
+  typedef logic [HOLD_COUNT_W-1:0] hold_count_t;
+  typedef logic [COMPARE_W-1:0] compare_t;
+
+  logic         [NUM_CLASSES-1:0][MAX_INFLIGHT-1:0] held_in_class;
+  hold_count_t  [NUM_CLASSES-1:0]                   hold_count;
+  class_mask_t                                      available;
+  class_mask_t                                      qualified;
+  class_mask_t                                      winner;
+  logic                                             next_req;
+  class_t                                           next_class;
+  level_t                                           next_level;
+  sched_count_t                                     next_count;
+
+  // Schedulable counts
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (increment[c] && !decrement[c] && count[c] != sched_count_t'(SCHED_COUNT_MAX)) begin
+          count[c] <= count[c] + 1'b1;
+        end else if (decrement[c] && !increment[c] && count[c] != '0) begin
+          count[c] <= count[c] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Holds per class, summed as one adder tree per class
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int k = 0; k < MAX_INFLIGHT; k++) begin
+        held_in_class[c][k] = held[k] && held_class[k] == class_t'(c);
+      end
+      hold_count[c] = hold_count_t'($countones(held_in_class[c]));
+    end
+  end
+
+  // Class choice
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      available[c] = compare_t'(count[c]) > compare_t'(hold_count[c]);
+    end
+    qualified = available & open;
+
+    // outranks[c][c] is set, so a class never blocks itself
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      winner[c] = qualified[c] && ((qualified & ~outranks[c]) == '0);
+    end
+
+    next_req   = |qualified;
+    next_class = '0;
+    next_level = '0;
+    next_count = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      next_class = next_class | ({CLASS_W{winner[c]}} & class_t'(c));
+      next_level = next_level | ({LEVEL_W{winner[c]}} & level[c]);
+      next_count = next_count | ({SCHED_COUNT_W{winner[c]}} & count[c]);
+    end
+  end
+
+  // Snapshot slice
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req       <= 1'b0;
+      req_class <= '0;
+      req_level <= '0;
+      req_count <= '0;
+    end else if (load) begin
+      req       <= next_req;
+      req_class <= next_class;
+      req_level <= next_level;
+      req_count <= next_count;
+    end
+  end
+
+endmodule

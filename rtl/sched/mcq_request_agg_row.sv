@@ -1,0 +1,88 @@
+// One input's row of request aggregation. It holds a pair slice for every
+// output and its own copies of the port state, class ranking, levels and load
+// strobe, so that no register drives more than one row. The copies are
+// registered from the shared values, which keeps every row in step.
+module mcq_request_agg_row
+  import mcq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic even_phase,
+    input logic port_up,
+
+    input port_t       inc_dest,
+    input class_mask_t inc_class,
+    input port_t       dec_dest,
+    input class_mask_t dec_class,
+
+    input logic   [MAX_INFLIGHT-1:0]                slot_valid,
+    input logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] slot_hold,
+    input class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] slot_class,
+
+    input class_mask_t [  NUM_PORTS-1:0] column_open,
+    input class_mask_t [NUM_CLASSES-1:0] next_outranks,
+    input level_t      [NUM_CLASSES-1:0] next_level,
+
+    output sched_count_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] count,
+    output logic         [NUM_PORTS-1:0]                  req,
+    output class_t       [NUM_PORTS-1:0]                  req_class,
+    output level_t       [NUM_PORTS-1:0]                  req_level,
+    output sched_count_t [NUM_PORTS-1:0]                  req_count
+);
+
+  logic                          load;
+  logic                          up;
+  class_mask_t [NUM_CLASSES-1:0] outranks;
+  level_t      [NUM_CLASSES-1:0] level;
+
+  // Row copies. The phase advances every cycle, so the cycle after an even
+  // phase is the odd one in which the snapshot is loaded. The first cycle
+  // after reset has phase 0, and the strobe is low from reset then.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load     <= 1'b0;
+      up       <= 1'b0;
+      outranks <= '0;
+      level    <= '0;
+    end else begin
+      load     <= even_phase;
+      up       <= port_up;
+      outranks <= next_outranks;
+      level    <= next_level;
+    end
+  end
+
+  for (genvar j = 0; j < NUM_PORTS; j++) begin : g_pair
+    class_mask_t                    increment;
+    class_mask_t                    decrement;
+    logic        [MAX_INFLIGHT-1:0] held;
+    class_t      [MAX_INFLIGHT-1:0] held_class;
+
+    assign increment = (inc_dest == port_t'(j)) ? inc_class : '0;
+    assign decrement = (dec_dest == port_t'(j)) ? dec_class : '0;
+
+    for (genvar k = 0; k < MAX_INFLIGHT; k++) begin : g_slot
+      assign held[k]       = slot_valid[k] && slot_hold[k][j];
+      assign held_class[k] = slot_class[k][j];
+    end
+
+    mcq_request_agg_pair u_pair (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .load      (load),
+        .increment (increment),
+        .decrement (decrement),
+        .held      (held),
+        .held_class(held_class),
+        .open      (column_open[j] & {NUM_CLASSES{up}}),
+        .outranks  (outranks),
+        .level     (level),
+        .count     (count[j]),
+        .req       (req[j]),
+        .req_class (req_class[j]),
+        .req_level (req_level[j]),
+        .req_count (req_count[j])
+    );
+  end
+
+endmodule

@@ -1,0 +1,62 @@
+# Unit synthesis of the scheduler: Yosys onto ASAP7 RVT cells, then setup
+# timing with OpenSTA at the slow corner. Included by the top Makefile.
+
+SYNTH_UNITS ?= mcq_request_agg mcq_match_engine
+SYNTH_DIR := build/synth
+SYNTH_CLOCK_PS := 2353
+SYNTH_PORTS ?= 32
+SYNTH_LIB_SRC = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS := asap7sc7p5t_AO_RVT_SS_nldm_211120.lib \
+	asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib \
+	asap7sc7p5t_OA_RVT_SS_nldm_211120.lib \
+	asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib \
+	asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+
+# Every RTL file but checkers, macro models and the switch top, which the
+# wrappers replace. slang takes them in any order.
+SYNTH_RTL_FILES = $(filter-out %_chk.sv %_bind.sv rtl/top/%,$(sort $(wildcard rtl/*/*.sv)))
+synth_unit_files = $(SYNTH_RTL_FILES) syn/$(1)_syn.sv
+
+# Modules repeated across an array, synthesized once and kept as blocks
+SYNTH_KEEP_mcq_request_agg := mcq_request_agg_row
+
+.PHONY: synth
+synth: $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/$(unit)/timing.rpt)
+	@status=0; \
+	for unit in $(SYNTH_UNITS); do \
+	  line=$$(grep -E "^$$unit WNS -?[0-9]+ cells [0-9]+$$" $(SYNTH_DIR)/$$unit/summary.txt 2>/dev/null || true); \
+	  if [ -z "$$line" ]; then echo "FAIL synth: no summary for $$unit"; status=1; continue; fi; \
+	  echo "$$line"; \
+	  case "$$line" in *" WNS -"*) echo "FAIL synth: $$unit misses $(SYNTH_CLOCK_PS) ps"; status=1;; esac; \
+	done; \
+	exit $$status
+
+$(SYNTH_DIR)/lib/%.lib: | $(SYNTH_DIR)/lib
+	@test -n "$(FLOW_HOME)" || { echo "FAIL synth: FLOW_HOME is not set"; exit 1; }
+	if [ -f $(SYNTH_LIB_SRC)/$*.lib.gz ]; then gunzip -c $(SYNTH_LIB_SRC)/$*.lib.gz > $@.tmp; \
+	else cp $(SYNTH_LIB_SRC)/$*.lib $@.tmp; fi
+	mv $@.tmp $@
+
+$(SYNTH_DIR)/lib:
+	mkdir -p $@
+
+# One netlist, timing report and summary line per unit
+define synth_unit_rule
+$(SYNTH_DIR)/$(1)/timing.rpt: $(call synth_unit_files,$(1)) syn/synth_unit.tcl syn/sta_unit.tcl syn/abc.script \
+		$(addprefix $(SYNTH_DIR)/lib/,$(SYNTH_LIBS))
+	@test -f syn/$(1)_syn.sv -a -f rtl/sched/$(1).sv || \
+	  { echo "FAIL synth: sources of $(1) missing"; exit 1; }
+	rm -rf $(SYNTH_DIR)/$(1)
+	mkdir -p $(SYNTH_DIR)/$(1)
+	TMPDIR=/tmp TERM=xterm SYN_TOP=$(1)_syn SYN_KEEP="$(SYNTH_KEEP_$(1))" SYN_OUT=$(SYNTH_DIR)/$(1) \
+	  SYN_FILES="$$(call synth_unit_files,$(1))" SYN_DEFINES="MCQ_NUM_PORTS=$(SYNTH_PORTS)" \
+	  SYN_LIB_DIR=$(SYNTH_DIR)/lib SYN_CLOCK_PS=$(SYNTH_CLOCK_PS) \
+	  SYN_ABC_SCRIPT=syn/abc.script \
+	  yosys -q -l $(SYNTH_DIR)/$(1)/yosys.log -c syn/synth_unit.tcl
+	TMPDIR=/tmp SYN_TOP=$(1)_syn SYN_UNIT=$(1) SYN_OUT=$(SYNTH_DIR)/$(1) \
+	  SYN_LIB_DIR=$(SYNTH_DIR)/lib SYN_CLOCK_PS=$(SYNTH_CLOCK_PS) \
+	  sta -no_init -no_splash -exit syn/sta_unit.tcl > $(SYNTH_DIR)/$(1)/sta.log 2>&1
+	grep -E "^$(1) WNS -?[0-9]+ cells [0-9]+$$$$" $(SYNTH_DIR)/$(1)/sta.log > $(SYNTH_DIR)/$(1)/summary.txt
+	grep -q "^worst_setup_slack_ps " $$@
+endef
+$(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_unit_rule,$(unit))))

@@ -1,0 +1,101 @@
+# Unit synthesis with Yosys onto the ASAP7 RVT slow-corner cells.
+# Environment: SYN_TOP, SYN_KEEP, SYN_FILES, SYN_DEFINES, SYN_OUT,
+# SYN_LIB_DIR, SYN_CLOCK_PS and SYN_ABC_SCRIPT, all set by syn/synth.mk.
+
+yosys -import
+
+set top $::env(SYN_TOP)
+set keep_modules {}
+if {[info exists ::env(SYN_KEEP)]} {
+  set keep_modules $::env(SYN_KEEP)
+}
+set out $::env(SYN_OUT)
+set lib_dir $::env(SYN_LIB_DIR)
+set clock_ps $::env(SYN_CLOCK_PS)
+
+# Same cell libraries and dont-use list as the platform's config.mk
+set dff_lib $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+set cell_libs [list \
+    $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib \
+    $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib \
+    $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib \
+    $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib \
+    $dff_lib]
+set dont_use {}
+foreach pattern {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
+  lappend dont_use -dont_use $pattern
+}
+set lib_args {}
+foreach lib $cell_libs {
+  lappend lib_args -liberty $lib
+}
+
+set constr [open $out/abc.constr w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constr "set_load 3.898"
+close $constr
+
+proc read_design {design_top blackboxes} {
+  global cell_libs
+  design -reset
+  # Cells as black boxes, so that the checks know their pin directions
+  foreach lib $cell_libs {
+    read_liberty -overwrite -setattr liberty_cell -lib $lib
+  }
+  set slang_args [list -D SYNTHESIS --ignore-assertions --top $design_top]
+  foreach define $::env(SYN_DEFINES) {
+    lappend slang_args -D $define
+  }
+  foreach module $blackboxes {
+    lappend slang_args --blackboxed-module $module
+  }
+  read_slang {*}$slang_args {*}$::env(SYN_FILES)
+  setattr -unset init
+  hierarchy -check -top $design_top
+}
+
+proc map_design {design_top report_name} {
+  global dff_lib dont_use lib_args out clock_ps
+  synth -flatten -top $design_top
+  opt -purge
+  dfflibmap -liberty $dff_lib {*}$dont_use
+  opt
+  setundef -zero
+  abc -script $::env(SYN_ABC_SCRIPT) {*}$lib_args {*}$dont_use \
+      -constr $out/abc.constr -D $clock_ps
+  splitnets
+  opt_clean -purge
+  hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+  tee -o $out/$report_name.check.rpt check -mapped
+  tee -o $out/$report_name.stat.rpt stat {*}$lib_args
+  check -assert -mapped
+}
+
+# A module repeated across an array is synthesized once and kept as a block
+set netlists {}
+foreach module $keep_modules {
+  read_design $module {}
+  map_design $module $module
+  write_verilog -noattr -noexpr -nohex -nodec $out/$module.v
+  lappend netlists $out/$module.v
+}
+
+read_design $top $keep_modules
+map_design $top $top
+write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
+lappend netlists $out/$top.v
+
+# Instances of kept blocks carry the block's local parameters, which OpenSTA
+# cannot read, so we drop them from the joined netlist.
+set netlist [open $out/netlist.v w]
+foreach file $netlists {
+  set part [open $file r]
+  set text [read $part]
+  close $part
+  foreach module $keep_modules {
+    regsub -all "$module #\\(\n(\[ \t\]*\\.\[A-Za-z0-9_\]+\\(\[^()\]*\\),?\n)*\[ \t\]*\\)" \
+        $text $module text
+  }
+  puts $netlist $text
+}
+close $netlist
