@@ -35,8 +35,12 @@ that the covering test is not in place yet.
      - high
      - A matching holds a pair only while it has matched it, or while the
        pair is in its snapshot and neither end is matched yet.
-     - ``request_agg`` unit test (three single cells), top test
-       ``review_three_single_cells``, queue-target sweep.
+     - Unit tests ``request_agg_three_single_p4`` (one per matching when
+       the first matches are visible a cycle after the snapshot) and
+       ``request_agg_three_single_iterated_p4`` (one in three with the
+       engine's first accept four cycles after the snapshot). Top test
+       ``review_three_single_cells`` fails: the cells leave about six cycles
+       apart, which is listed as a known issue.
    * - 3
      - In the late multicast fill an input offered heads of two classes.
        Output 1 took one, output 2 was granted the other, which the input
@@ -72,8 +76,9 @@ that the covering test is not in place yet.
      - high
      - A per-port ``port_up`` output. While it is low both link partners
        clear their credit state.
-     - Top test ``resets`` (each reset alone in mid-traffic with credits held
-       by the partners).
+     - Top tests ``resets`` and ``resets8`` (each reset alone in mid-traffic
+       with credits held by the partners). Port disable with a flush is not
+       built yet.
    * - 7
      - A port disabled while a queued multicast cell named it stayed in the
        cell's residue when the cell reached the head, so the queue stopped.
@@ -98,29 +103,32 @@ that the covering test is not in place yet.
        high and allowed a double match.
      - medium
      - Top-up only from a count that drops at issue.
-     - Request-aggregation checker (no underflow), ``ingress_buffer`` unit
-       test (count increments against the model), top test
-       ``review_deep_voq``.
+     - Request-aggregation checker (no underflow), unit tests
+       ``request_agg_drain_p8`` and ``ingress_buffer_same_voq_p8`` (count
+       increments against the model), top test ``review_deep_voq``.
    * - 10
      - Queue descriptors need three reads and three writes per slot, which a
        one-port RAM cannot give.
      - high
      - Descriptors are in one-read-one-write storage or flops.
-     - RAM wrapper checker on port conflicts, ``ingress_buffer`` unit test.
+     - RAM wrapper checker on port conflicts in every test,
+       ``ingress_buffer_random_p8`` and ``ingress_buffer_same_voq_p8``.
    * - 11
      - At full rate on all ports about 15 counted events arrive per cycle,
        far more than one read-modify-write per cycle on a counter RAM.
      - medium
      - An accumulator per counter in flops, flushed in turn into the counter
        RAM.
-     - ``csr`` unit test (every event every cycle), top test ``errors``.
+     - Unit tests ``csr_counters_p4`` and ``csr_counters_p32`` (every event
+       every cycle), top tests ``errors`` and ``errors8``.
    * - 12
      - The 200,000-slot runs of the 32-port model may not fit the CI time,
        and a short window counts cells in transit as lost.
      - medium
      - Delivered cells are counted after a drain. The simulation speed is
        measured and the README says what CI runs.
-     - Top tests ``perf_*`` and the README's results table.
+     - Top tests ``sim_speed``, ``review_drain_rule`` and the shortened
+       ``perf_*_short`` runs, with the full runs in ``make perf``.
    * - 13
      - Owner tags sit in a RAM and are not swept after a re-initialization.
        A stale tag of a buffer above the bump pointer still names its old
@@ -150,14 +158,18 @@ that the covering test is not in place yet.
      - high
      - ``port_up`` stays low for at least ``PORT_UP_MIN`` cycles, which is
        set above the link round trip, after resets and disables alike.
-     - ``csr`` unit test (minimum low time), top test ``resets``.
+     - Unit tests ``csr_port_up_p4`` and ``csr_port_up_p32`` (minimum low
+       time, re-enable before it has passed), top tests ``resets`` and
+       ``resets8``. The link model has no delay in these runs.
    * - 16
      - An uncorrectable error in beat 3 of a stored cell in the output queue
        is found after beat 0 has left, so corrupted data is sent as good.
      - high
      - The output queue decodes all four beats before the first is sent. A
        bad cell is dropped, counted and its downstream credit kept.
-     - ``output_queue`` unit test (double-bit error injection).
+     - Unit tests ``output_queue`` and ``output_queue_p4`` (double-bit error
+       injection in every beat) and ``egress_sched`` (poisoned cell not
+       sent, credit kept).
    * - 17
      - With reserves equal to the whole buffer and one free-list address lost
        to an error, the upstream still holds credits for every buffer, so the
@@ -165,5 +177,6 @@ that the covering test is not in place yet.
      - high
      - Eight spare addresses are held outside the reserves and the pool, and
        the reserves may not exceed the buffer less the spare.
-     - ``csr`` unit test (overcommit flag). Loss of an address is not built
-       yet.
+     - Unit tests ``csr_regs_p4`` (overcommit flag at and above the limit)
+       and ``ingress_buffer_ecc_p8`` (a lost free-list address makes the pool
+       one smaller). Returning lost addresses is not built yet.

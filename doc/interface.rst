@@ -354,8 +354,9 @@ all credit state. Registers and counters keep their values. While it is
 asserted every ``port_up`` is low, and an enabled port raises it when the
 reset has ended and ``port_up`` has been low for ``PORT_UP_MIN`` cycles in
 all, counting the time in reset. Beats received while the core is in reset are ignored and not counted.
-After reset each enabled port raises ``port_up`` and advertises its credits
-again, as above.
+A cell being sent when the reset takes effect is cut short, and the receiver
+discards it with everything else it holds from the port. After reset each
+enabled port raises ``port_up`` and advertises its credits again, as above.
 
 ``preset_n`` alone returns every register and counter to its reset value.
 Because ``PORT_CTRL.ENABLE`` resets to zero, every ``port_up`` falls, and the
