@@ -118,8 +118,11 @@ UNIT_TESTS :=
 TOP_TESTS :=
 -include $(sort $(wildcard dv/unit/*/test.mk))
 -include dv/top/test.mk
+PERF_TESTS :=
+-include dv/top/perf.mk
 
 TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+ALL_TESTS := $(TESTS) $(PERF_TESTS)
 
 # Tests run in parallel, in the caller's job slots when make was started with -j
 TEST_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
@@ -127,13 +130,13 @@ KNOWN_FAILING := dv/known_failing.txt
 
 test_build = $(or $($(1)_BUILD),$(1))
 test_timeout = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
-BUILDS := $(sort $(foreach t,$(TESTS),$(call test_build,$(t))))
+BUILDS := $(sort $(foreach t,$(ALL_TESTS),$(call test_build,$(t))))
 
 # First test of each shared build gives its sources
-build_owner = $(firstword $(foreach t,$(TESTS),$(if $(filter $(1),$(call test_build,$(t))),$(t))))
+build_owner = $(firstword $(foreach t,$(ALL_TESTS),$(if $(filter $(1),$(call test_build,$(t))),$(t))))
 
 verilator_command = verilator $(if $(strip $($(1)_CPP)),--cc --exe --build,--binary) \
-	--assert --timing -Wall -Wno-fatal -O2 --x-assign unique --x-initial unique \
+	--assert --timing -Wall -Wno-fatal -O2 --x-assign unique --x-initial unique --build-jobs 4 \
 	-Mdir $(BUILD)/$(2) --top-module $($(1)_TOP) \
 	$(addprefix +define+,$($(1)_DEFINES)) \
 	$(addprefix -I,$(sort $(dir $(filter %.sv %.svh,$($(1)_FILES))))) \
@@ -144,7 +147,7 @@ verilator_command = verilator $(if $(strip $($(1)_CPP)),--cc --exe --build,--bin
 define check_shared_build
 $(foreach field,TOP FILES CPP DEFINES,$(if $(filter-out $(strip $($(2)_$(field))),$(strip $($(1)_$(field))))$(filter-out $(strip $($(1)_$(field))),$(strip $($(2)_$(field)))),$(error test $(1) shares build $(call test_build,$(1)) with $(2) but differs in _$(field))))
 endef
-$(foreach t,$(TESTS),$(call check_shared_build,$(t),$(call build_owner,$(call test_build,$(t)))))
+$(foreach t,$(ALL_TESTS),$(call check_shared_build,$(t),$(call build_owner,$(call test_build,$(t)))))
 
 # A build is redone when its command line or any source changes. Tests that
 # share a build can be started together (make -j test-a test-b), so the
@@ -176,7 +179,7 @@ test-$(1):
 	@$(MAKE) --no-print-directory $(BUILD)/$(1)/result || true
 	@dv/test_summary.sh $(BUILD) $(KNOWN_FAILING) $(1):$(call test_build,$(1))
 endef
-$(foreach t,$(TESTS),$(eval $(call test_rules,$(t))))
+$(foreach t,$(ALL_TESTS),$(eval $(call test_rules,$(t))))
 $(foreach t,$(UNIT_TESTS),$(eval unit-$(t): test-$(t)))
 .PHONY: $(addprefix unit-,$(UNIT_TESTS))
 
@@ -186,6 +189,14 @@ test:
 	@rm -f $(foreach t,$(TESTS),$(BUILD)/$(t)/result)
 	@$(MAKE) --no-print-directory -k $(TEST_JOBS) $(foreach t,$(TESTS),$(BUILD)/$(t)/result) || true
 	@dv/test_summary.sh $(BUILD) $(KNOWN_FAILING) $(foreach t,$(TESTS),$(t):$(call test_build,$(t)))
+
+# Full-length performance runs, outside CI because of their length
+.PHONY: perf
+perf:
+	@[ -n "$(strip $(PERF_TESTS))" ] || { echo "FAIL perf: no test is declared"; exit 1; }
+	@rm -f $(foreach t,$(PERF_TESTS),$(BUILD)/$(t)/result)
+	@$(MAKE) --no-print-directory -k $(TEST_JOBS) $(foreach t,$(PERF_TESTS),$(BUILD)/$(t)/result) || true
+	@dv/test_summary.sh $(BUILD) $(KNOWN_FAILING) $(foreach t,$(PERF_TESTS),$(t):$(call test_build,$(t)))
 
 .PHONY: list-tests
 list-tests:

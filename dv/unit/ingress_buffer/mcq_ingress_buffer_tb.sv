@@ -37,6 +37,7 @@ module mcq_ingress_buffer_tb;
     bit                           credit_owed;
     logic [BEATS-1:0][DATA_W-1:0] data;
     longint                       sop_cycle;
+    phase_t                       sop_phase;
     longint                       eop_cycle;
     int unsigned                  epoch;
     cell_state_e                  state;
@@ -164,6 +165,14 @@ module mcq_ingress_buffer_tb;
   int unsigned                       next_id;
   int unsigned                       sweep_next;
   int                                balance               [NUM_CLASSES];
+  phase_t                            drive_phase;
+
+  // Directed cells: class and abort point of each, the phase of the first
+  int                                directed_class        [          $];
+  int                                directed_abort        [          $];
+  bit                                directed_abort_sop;
+  bit                                directed_drop;
+  int                                directed_phase;
 
   // What was driven in the cycle being checked
   bit                                drove_sop;
@@ -223,6 +232,9 @@ module mcq_ingress_buffer_tb;
   int unsigned                       congestion_drops;
   int unsigned                       ambiguous_verdicts;
   int unsigned                       drop_credits;
+  int unsigned                       aborts_with_sop;
+  int unsigned                       aborts_with_drop;
+  phase_t                            aborted_sop_phase;
   int unsigned                       same_voq_streak;
   int unsigned                       max_streak;
   int                                last_issue_voq;
@@ -518,6 +530,14 @@ module mcq_ingress_buffer_tb;
         class_t'(below(NUM_CLASSES));
     record_of.queue_index =
         queue_of(record_of.info.mcast, record_of.info.dest, record_of.info.tclass);
+    if (directed_class.size() > 0) begin
+      record_of.info.tclass = class_t'(directed_class[0]);
+      record_of.info.mcast = 1'b0;
+      record_of.info.lossless = class_cfg[record_of.info.tclass].lossless;
+      record_of.info.vc = record_of.info.tclass;
+      record_of.queue_index =
+          queue_of(record_of.info.mcast, record_of.info.dest, record_of.info.tclass);
+    end
     record_of.credit_owed = class_cfg[record_of.info.vc].lossless;
     for (int b = 0; b < BEATS; b++) begin
       for (int w = 0; w < DATA_W / 64; w++) record_of.data[b][w*64+:64] = next_random(rng);
@@ -564,6 +584,7 @@ module mcq_ingress_buffer_tb;
       idle_left--;
       return;
     end
+    if (directed_phase >= 0 && int'(drive_phase) != directed_phase) return;
     // A few draws, so that a cell without credit does not leave the cycle idle
     for (int attempt = 0; attempt < 4; attempt++) begin
       id = new_cell();
@@ -573,6 +594,7 @@ module mcq_ingress_buffer_tb;
       if (attempt == 3) return;
     end
     if (vc_needs_credit(cells[id].info.vc)) balance[cells[id].info.vc]--;
+    if (directed_class.size() > 0) void'(directed_class.pop_front());
     if (cycle == reset_end_cycle) sops_after_reset++;
     drv_active = 1'b1;
     drv_id = id;
@@ -580,6 +602,11 @@ module mcq_ingress_buffer_tb;
     drv_gap = chance(profile.gap_percent) ? 1 + below(3) : 0;
     drv_abort_after = chance(profile.abort_percent) ? 1 + below(BEATS - 1) : 0;
     drv_abort_with_sop = chance(50);
+    if (directed_abort.size() > 0) begin
+      drv_abort_after = directed_abort.pop_front();
+      drv_abort_with_sop = directed_abort_sop;
+      directed_phase = -1;
+    end
     drive_beat(id, 0);
     drove_sop = 1'b1;
     drove_sop_id = id;
@@ -616,8 +643,14 @@ module mcq_ingress_buffer_tb;
     class_t vc;
     rx_cell.drop_credit_valid <= 1'b0;
     drove_drop = 1'b0;
-    if (!profile.send || in_reset || !chance(profile.drop_credit_percent)) return;
-    vc = class_t'(below(NUM_CLASSES));
+    if (!profile.send || in_reset) return;
+    if (directed_drop && drove_abort) begin
+      vc = cells[drove_abort_id].info.vc;
+    end else if (chance(profile.drop_credit_percent)) begin
+      vc = class_t'(below(NUM_CLASSES));
+    end else begin
+      return;
+    end
     if (vc_needs_credit(vc)) begin
       if (balance[vc] <= 0) return;
       balance[vc]--;
@@ -740,6 +773,7 @@ module mcq_ingress_buffer_tb;
       int unsigned id;
       id = drove_abort_id;
       cells_aborted++;
+      aborted_sop_phase = cells[id].sop_phase;
       case (cells[id].state)
         CELL_RECEIVING: begin
           cells[id].state = CELL_KILLED;
@@ -756,6 +790,7 @@ module mcq_ingress_buffer_tb;
     end
     if (drove_sop) begin
       cells[drove_sop_id].sop_cycle = cycle;
+      cells[drove_sop_id].sop_phase = phase;
       sop_order.push_back(drove_sop_id);
       cells_sent++;
     end
@@ -774,6 +809,8 @@ module mcq_ingress_buffer_tb;
         fail($sformatf("cell %0d ended before its verdict", id));
       end
     end
+    if (drove_abort && drove_sop) aborts_with_sop++;
+    if (drove_abort && drove_drop) aborts_with_drop++;
     if (drove_drop) begin
       drop_credits++;
       if (vc_needs_credit(drove_drop_vc) && port_up) credits_expected[drove_drop_vc]++;
@@ -908,7 +945,8 @@ module mcq_ingress_buffer_tb;
       rst_n <= 1'b1;
       in_reset = 1'b0;
     end
-    next_phase = was_running ? phase + 1'b1 : '0;
+    next_phase  = was_running ? phase + 1'b1 : '0;
+    drive_phase = next_phase;
     drive_cells();
     drive_drop_credit();
     drive_issue(next_phase);
@@ -1357,6 +1395,62 @@ module mcq_ingress_buffer_tb;
     drain("end");
   endtask
 
+  // A lossless cell cut after beat 0, 1 or 2 with its first beat at every slot
+  // phase, its abort alone or with the first beat of a lossy or lossless cell,
+  // and with or without a drop credit of its class in the same cycle
+  task automatic cut_cells(class_t cut_class, int followers[3]);
+    int unsigned with_sop_before;
+    int unsigned with_drop_before;
+    int unsigned with_sop_want;
+    int unsigned with_drop_want;
+    with_sop_before  = aborts_with_sop;
+    with_drop_before = aborts_with_drop;
+    with_sop_want    = 0;
+    with_drop_want   = 0;
+    for (int p = 0; p < (1 << PHASE_W); p++) begin
+      for (int cut = 1; cut < BEATS; cut++) begin
+        foreach (followers[f]) begin
+          for (int mode = 0; mode < 4; mode++) begin
+            string where;
+            where = $sformatf("cut after beat %0d at phase %0d, abort ", cut - 1, p);
+            if (mode[0]) where = {where, "with"};
+            else where = {where, "before"};
+            where = {where, $sformatf(" the first beat of a class %0d cell", followers[f])};
+            if (mode[1]) where = {where, ", drop credit in the abort cycle"};
+            directed_class.push_back(int'(cut_class));
+            directed_class.push_back(followers[f]);
+            directed_abort.push_back(cut);
+            directed_abort.push_back(0);
+            directed_abort_sop = mode[0];
+            directed_drop = mode[1];
+            directed_phase = p;
+            if (mode[0]) with_sop_want++;
+            if (mode[1]) with_drop_want++;
+            profile.send = 1;
+            while (directed_class.size() > 0) @(posedge clk);
+            profile.send = 0;
+            while (drv_active) @(posedge clk);
+            directed_drop = 1'b0;
+            if (int'(aborted_sop_phase) != p)
+              fail($sformatf("%s: first beat at phase %0d", where, aborted_sop_phase));
+            drain(where);
+          end
+        end
+      end
+    end
+    $display("cut cells: %0d aborts with a first beat, %0d with a drop credit",
+             aborts_with_sop - with_sop_before, aborts_with_drop - with_drop_before);
+    if (aborts_with_sop - with_sop_before != with_sop_want ||
+        aborts_with_drop - with_drop_before != with_drop_want)
+      fail($sformatf(
+           "cut cells: %0d aborts with a first beat and %0d with a drop credit, %0d and %0d driven",
+           aborts_with_sop - with_sop_before,
+           aborts_with_drop - with_drop_before,
+           with_sop_want,
+           with_drop_want
+           ));
+  endtask
+
   task automatic test_credits();
     class_cfg[2].lossless = 1'b1;
     class_cfg[2].ll_credits = IB_COUNT_W'(100);
@@ -1369,6 +1463,7 @@ module mcq_ingress_buffer_tb;
     run_for(4);
     set_port_up(1'b1);
     settle("advertisement");
+    cut_cells(class_t'(2), '{0, 2, 5});
 
     profile.send = 1;
     profile.issue = 1;
@@ -1562,6 +1657,9 @@ module mcq_ingress_buffer_tb;
     corrupt_cell = -1;
     corrupt_double_beat = -1;
     last_issue_voq = -1;
+    directed_phase = -1;
+    directed_abort_sop = 1'b0;
+    directed_drop = 1'b0;
     profile = quiet_profile();
     default_classes();
     cfg.glb  <= '0;

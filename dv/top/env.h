@@ -1,0 +1,130 @@
+// Testbench environment around the switch top
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <stdexcept>
+#include <string>
+#include <type_traits>
+#include <utility>
+#include <vector>
+
+#include "Vmcq_top.h"
+#include "apb.h"
+#include "cell.h"
+#include "links.h"
+#include "regmap.h"
+#include "rng.h"
+#include "scoreboard.h"
+#include "switch_model.h"
+#include "traffic.h"
+#include "verilated.h"
+
+namespace mcq {
+
+constexpr int kPorts =
+    static_cast<int>(sizeof(std::remove_reference_t<decltype(std::declval<Vmcq_top&>().rx_data)>) / 64);
+
+// Raised to end a test at once
+struct TestFailure : std::runtime_error {
+    using std::runtime_error::runtime_error;
+};
+
+class Env {
+public:
+    Env(const std::string& seed_name, int argc, char** argv);
+    ~Env();
+
+    const int ports = kPorts;
+    uint64_t cycle = 0;
+    uint64_t watchdog = 2'000'000;
+
+    SwitchConfig config{kPorts};
+    CellStore store;
+    Rng rng;
+    std::vector<std::string> errors;
+    Scoreboard scoreboard;
+    SwitchModel model;
+    std::vector<Upstream> up;
+    std::vector<Downstream> down;
+    ApbDriver apb;
+    std::unique_ptr<Traffic> traffic;
+    std::vector<std::function<void()>> on_cycle;
+    std::function<void(const Cell&)> on_make;
+
+    bool rst_n = true;
+    bool preset_n = true;
+
+    // Clock
+    void step();
+    void run(uint64_t cycles);
+    bool run_until(const std::function<bool()>& done, uint64_t limit);
+
+    // Registers
+    uint32_t read(uint32_t addr, bool* slverr = nullptr);
+    void write(uint32_t addr, uint32_t data, uint32_t strb = 0xF, bool* slverr = nullptr);
+    uint64_t read_counter(uint32_t addr);
+    void apply_config();
+    void enable_ports(const std::vector<int>& list);
+    void power_on();
+
+    // Pins seen in the last cycle
+    uint64_t up_mask() const { return up_mask_; }
+    bool core_in_reset() const { return core_reset_; }
+    bool irq() const { return top_->irq; }
+    uint64_t reset_end() const { return reset_end_; }
+    bool register_reset() const { return preset_active_; }
+
+    // Traffic
+    uint64_t make_cell(int src, int dest, int header_class, Fault fault = Fault::none, int vc = -1);
+    uint64_t make_mcast(int src, uint32_t fanout, int header_class);
+    void start_traffic(const TrafficSpec& spec);
+    bool senders_idle() const;
+    void drain(uint64_t limit, uint64_t quiet = 1500);
+
+    // End-of-test checks
+    void settle_counters();
+    void check_counters(bool exact_tx = true);
+    void check_credits_restored();
+    void finish_scoreboard() { scoreboard.finish(); }
+
+    void error(const std::string& text);
+    void require(bool condition, const std::string& text) {
+        if (!condition) error(text);
+    }
+    void fail_if_errors();
+
+    uint32_t next_seq(int port) { return seq_[port]++; }
+    uint64_t last_activity() const { return last_activity_; }
+    double slot(int port) const { return slot_cycles(config.ports[port].rate_inc); }
+
+private:
+    struct CounterCheck {
+        uint32_t addr;
+        uint64_t want;
+        uint64_t slack;
+        std::string name;
+    };
+    std::vector<CounterCheck> expected_counters(bool exact_tx);
+
+    void drive_inputs();
+    void sample_outputs();
+
+    std::unique_ptr<VerilatedContext> context_;
+    std::unique_ptr<Vmcq_top> top_;
+    std::vector<LinkBeat> rx_now_;
+    std::vector<uint32_t> seq_;
+    uint64_t up_mask_ = 0;
+    bool rst_history_[2] = {false, false};
+    bool preset_history_[2] = {false, false};
+    bool core_reset_ = true;
+    bool preset_active_ = true;
+    bool reset_seen_ = false;
+    uint64_t reset_end_ = 0;
+    bool armed_ = false;
+    uint64_t early_assertions_ = 0;
+    uint64_t last_activity_ = 0;
+};
+
+}  // namespace mcq

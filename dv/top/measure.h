@@ -1,0 +1,70 @@
+// Latency tables and the queue and throughput figures of the performance targets
+#pragma once
+
+#include <cstdint>
+#include <unordered_set>
+#include <vector>
+
+#include "env.h"
+#include "oq_model.h"
+
+namespace mcq {
+
+struct PairLatency {
+    uint64_t count = 0;
+    uint64_t sum = 0;
+    uint64_t min = ~0ull;
+    uint64_t max = 0;
+    double mean() const { return count ? static_cast<double>(sum) / count : 0.0; }
+};
+
+class LatencyTable {
+public:
+    explicit LatencyTable(int ports) : ports_(ports), pairs_(static_cast<size_t>(ports) * ports) {}
+
+    void add(int src, int dest, uint64_t latency);
+    const PairLatency& at(int src, int dest) const { return pairs_[static_cast<size_t>(src) * ports_ + dest]; }
+    PairLatency overall() const;
+
+private:
+    int ports_;
+    std::vector<PairLatency> pairs_;
+};
+
+// Zero-load latency of every pair among the ports, from permutation rounds at random phases
+void measure_zero_load(Env& env, const std::vector<int>& ports, int samples, LatencyTable& table);
+
+// Waiting times of the design and of the output-queued model over one window
+class QueueMeter {
+public:
+    QueueMeter(Env& env, const LatencyTable& zero_load, uint64_t window_start, uint64_t window_end);
+    ~QueueMeter();
+
+    double design_queue() const { return design_wait_ / window(); }
+    double oq_queue() const { return oq_wait_ / window(); }
+    uint64_t offered() const { return offered_; }
+    uint64_t delivered() const { return delivered_; }
+    uint64_t delivered_in_window() const { return delivered_in_window_; }
+    uint64_t window_cells() const { return window_cells_; }
+    double window() const { return static_cast<double>(end_ - start_); }
+    bool oq_empty() const { return oq_.empty(); }
+
+private:
+    bool in_window(uint64_t t) const { return t >= start_ && t < end_; }
+
+    Env& env_;
+    const LatencyTable& zero_load_;
+    uint64_t start_;
+    uint64_t end_;
+    OqModel oq_;
+    std::unordered_set<uint64_t> oq_window_;
+    double design_wait_ = 0.0;
+    double oq_wait_ = 0.0;
+    uint64_t offered_ = 0;
+    uint64_t delivered_ = 0;
+    uint64_t delivered_in_window_ = 0;
+    uint64_t window_cells_ = 0;
+    uint64_t oq_next_id_ = 0;
+};
+
+}  // namespace mcq

@@ -1,0 +1,126 @@
+#include "scoreboard.h"
+
+#include <sstream>
+
+namespace mcq {
+
+Scoreboard::Scoreboard(int ports, ErrorSink errors)
+    : missing(ports), delivered(ports), ports_(ports), errors_(std::move(errors)) {
+    for (auto& row : missing) row.fill(0);
+    for (auto& row : delivered) row.fill(0);
+}
+
+void Scoreboard::expect(const Expected& cell) {
+    const uint64_t flow = flow_key(cell.src, cell.dest, cell.cls);
+    flows_[flow].push_back(cell);
+    index_[index_key(cell.key, cell.dest)] = flow;
+    if (cell.mcast) ++mcast_expected;
+    if (on_expect) on_expect(cell);
+}
+
+void Scoreboard::note_drop(uint64_t key, const char* reason) { dropped_[key] = reason; }
+
+void Scoreboard::retire_missing(Expected& cell) {
+    index_.erase(index_key(cell.key, cell.dest));
+    if (cell.loose) {
+        ++loose_lost;
+        return;
+    }
+    if (cell.lossy) {
+        ++missing[cell.src][cell.cls];
+        return;
+    }
+    std::ostringstream msg;
+    msg << "lossless cell lost or overtaken: input " << cell.src << " seq " << (cell.key & 0xffffffffu) << " output "
+        << cell.dest << " class " << cell.cls << " (arrived cycle " << cell.arrival << ")";
+    errors_(msg.str());
+}
+
+void Scoreboard::deliver(const ReceivedCell& rx) {
+    const HeaderView header = parse_header(rx.words);
+    const uint64_t key = cell_key(header.src, header.seq);
+    std::ostringstream where;
+    where << "output " << rx.port << " cycle " << rx.first_cycle << ": cell input " << header.src << " seq "
+          << header.seq;
+
+    ++delivered[rx.port][rx.vc & 7];
+    ++total_delivered;
+
+    auto found = index_.find(index_key(key, rx.port));
+    if (found == index_.end()) {
+        auto drop = dropped_.find(key);
+        if (drop != dropped_.end())
+            errors_(where.str() + " was expected to be dropped (" + drop->second + ")");
+        else
+            errors_(where.str() + " is unexpected here (duplicate, misrouted or corrupted header)");
+        return;
+    }
+
+    auto& flow = flows_[found->second];
+    while (!flow.empty() && flow.front().key != key) {
+        retire_missing(flow.front());
+        flow.pop_front();
+    }
+    Expected cell = flow.front();
+    flow.pop_front();
+    index_.erase(found);
+
+    if (cell.words != rx.words) {
+        int word = 0;
+        while (cell.words[word] == rx.words[word]) ++word;
+        std::ostringstream msg;
+        msg << where.str() << " corrupted: beat " << word / kBeatWords << " word " << word % kBeatWords << " expected 0x"
+            << std::hex << cell.words[word] << " seen 0x" << rx.words[word];
+        errors_(msg.str());
+    }
+    if (rx.vc != cell.cls) {
+        std::ostringstream msg;
+        msg << where.str() << " tx_vc " << rx.vc << " but class " << cell.cls;
+        errors_(msg.str());
+    }
+    if (cell.mcast) ++mcast_delivered;
+    if (cell.loose) ++loose_delivered;
+    if (on_delivered) on_delivered(cell, rx.first_cycle);
+}
+
+void Scoreboard::loosen_pending() {
+    for (auto& flow : flows_)
+        for (auto& cell : flow.second) cell.loose = true;
+}
+
+uint64_t Scoreboard::pending_strict() const {
+    uint64_t n = 0;
+    for (const auto& flow : flows_)
+        for (const auto& cell : flow.second) n += !cell.loose && !cell.lossy;
+    return n;
+}
+
+std::string Scoreboard::pending_summary(size_t max_flows) const {
+    std::ostringstream text;
+    size_t shown = 0;
+    for (const auto& flow : flows_) {
+        if (flow.second.empty()) continue;
+        if (shown++ == max_flows) {
+            text << " ...";
+            break;
+        }
+        const Expected& head = flow.second.front();
+        text << " [" << head.src << "->" << head.dest << " class " << head.cls << ": " << flow.second.size()
+             << " cells, oldest seq " << (head.key & 0xffffffffu) << " arrived " << head.arrival << "]";
+    }
+    return text.str();
+}
+
+void Scoreboard::reset_counts() {
+    for (auto& row : missing) row.fill(0);
+    for (auto& row : delivered) row.fill(0);
+}
+
+void Scoreboard::finish() {
+    for (auto& flow : flows_) {
+        for (auto& cell : flow.second) retire_missing(cell);
+        flow.second.clear();
+    }
+}
+
+}  // namespace mcq

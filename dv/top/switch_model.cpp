@@ -1,0 +1,229 @@
+#include "switch_model.h"
+
+#include <sstream>
+
+namespace mcq {
+
+SwitchModel::SwitchModel(int ports, const SwitchConfig* config, CellStore* store, Scoreboard* scoreboard,
+                         ErrorSink errors)
+    : predicted(ports),
+      passed(ports),
+      owed(ports),
+      ports_(ports),
+      config_(config),
+      store_(store),
+      scoreboard_(scoreboard),
+      errors_(std::move(errors)),
+      framers_(ports),
+      was_up_(ports, false) {
+    for (auto& row : passed) row.fill(0);
+    for (auto& row : owed) row.fill(0);
+}
+
+Verdict SwitchModel::judge(int port, const CellWords& words, int vc, uint64_t up_mask, int& mapped) const {
+    const HeaderView header = parse_header(words);
+    mapped = config_->ports[port].class_map[header.header_class];
+    if (!((up_mask >> port) & 1)) return Verdict::disabled;
+    if (header_crc(words) != header.crc) return Verdict::crc;
+    if (!config_->active(mapped) || (config_->lossless(mapped) && mapped != vc)) return Verdict::class_error;
+    const uint64_t all_ports = ports_ >= 64 ? ~0ull : (1ull << ports_) - 1;
+    if (header.mcast) {
+        if ((header.fanout & up_mask & all_ports) == 0) return Verdict::no_destination;
+    } else if (header.dest >= ports_ || !((up_mask >> header.dest) & 1)) {
+        return Verdict::no_destination;
+    }
+    return Verdict::pass;
+}
+
+void SwitchModel::start_cell(int port, uint64_t cycle, const LinkBeat& beat, uint64_t up_mask) {
+    Framer& f = framers_[port];
+    f.active = true;
+    f.state = Frame::in_cell;
+    f.beat = 1;
+    f.vc = beat.vc;
+    f.first_cycle = cycle;
+    for (int w = 0; w < kBeatWords; ++w) f.words[w] = beat.data[w];
+    const HeaderView header = parse_header(f.words);
+    f.key = cell_key(header.src, header.seq);
+    ++cells_started;
+
+    const bool up = (up_mask >> port) & 1;
+    f.owes = up && config_->lossless(beat.vc);
+    if (f.owes) ++owed[port][beat.vc];
+
+    f.verdict = judge(port, f.words, beat.vc, up_mask, f.mapped);
+    switch (f.verdict) {
+        case Verdict::disabled: ++predicted.per_port[port][reg::kDisabledDrops]; break;
+        case Verdict::crc: ++predicted.per_port[port][reg::kCrcErrors]; break;
+        case Verdict::class_error: ++predicted.per_port[port][reg::kClassErrors]; break;
+        case Verdict::no_destination: ++predicted.per_class[port][f.mapped][reg::kNodestDrops]; break;
+        case Verdict::pass: break;
+    }
+}
+
+void SwitchModel::kill_cell(int port) {
+    Framer& f = framers_[port];
+    if (!f.active) return;
+    f.active = false;
+    ++cells_killed;
+    scoreboard_->note_drop(f.key, "framing error");
+    store_->erase(f.key);
+}
+
+void SwitchModel::complete_cell(int port, uint64_t cycle) {
+    Framer& f = framers_[port];
+    f.active = false;
+    const char* reason = nullptr;
+    switch (f.verdict) {
+        case Verdict::disabled: reason = "port down"; break;
+        case Verdict::crc: reason = "CRC error"; break;
+        case Verdict::class_error: reason = "class error"; break;
+        case Verdict::no_destination: reason = "no destination"; break;
+        case Verdict::pass: break;
+    }
+
+    uint64_t gen_cycle = 0;
+    auto stored = store_->find(f.key);
+    if (stored != store_->end()) {
+        gen_cycle = stored->second.gen_cycle;
+        store_->erase(stored);
+    }
+
+    if (!reason && overruns_.erase(f.key)) {
+        ++predicted.per_port[port][reg::kProtocolErrors];
+        reason = "protocol error";
+    }
+    if (reason) {
+        scoreboard_->note_drop(f.key, reason);
+        return;
+    }
+
+    ++passed[port][f.mapped];
+    const HeaderView header = parse_header(f.words);
+    Expected cell;
+    cell.key = f.key;
+    cell.src = port;
+    cell.cls = f.mapped;
+    cell.lossy = !config_->lossless(f.mapped);
+    cell.mcast = header.mcast;
+    cell.loose = header.mcast;
+    cell.words = f.words;
+    cell.gen_cycle = gen_cycle;
+    cell.arrival = cycle;
+    if (header.src != port) {
+        std::ostringstream msg;
+        msg << "testbench: cell from port " << port << " carries source " << header.src;
+        errors_(msg.str());
+    }
+    if (!header.mcast) {
+        cell.dest = header.dest;
+        scoreboard_->expect(cell);
+        return;
+    }
+    for (int out = 0; out < ports_; ++out) {
+        if (!((header.fanout >> out) & 1)) continue;
+        cell.dest = out;
+        scoreboard_->expect(cell);
+    }
+}
+
+// A one-beat cell still charged a credit on its rx_vc
+void SwitchModel::drop_one_beat_cell(int port, const LinkBeat& beat, uint64_t up_mask) {
+    if (((up_mask >> port) & 1) && config_->lossless(beat.vc)) ++owed[port][beat.vc];
+    CellWords first{};
+    for (int w = 0; w < kBeatWords; ++w) first[w] = beat.data[w];
+    const HeaderView header = parse_header(first);
+    const uint64_t key = cell_key(header.src, header.seq);
+    scoreboard_->note_drop(key, "framing error");
+    store_->erase(key);
+}
+
+void SwitchModel::on_rx(int port, uint64_t cycle, const LinkBeat& beat, bool core_in_reset, uint64_t up_mask) {
+    Framer& f = framers_[port];
+    if (core_in_reset) {
+        if (f.active) {
+            f.active = false;
+            store_->erase(f.key);
+        }
+        f.state = Frame::idle;
+        return;
+    }
+    if (!beat.valid) return;
+
+    for (int w = 0; w < kBeatWords && f.state == Frame::in_cell; ++w) f.words[f.beat * kBeatWords + w] = beat.data[w];
+
+    switch (f.state) {
+        case Frame::idle:
+        case Frame::hunt:
+            if (beat.sop && beat.eop) {
+                count_framing(port);
+                drop_one_beat_cell(port, beat, up_mask);
+                f.state = Frame::idle;
+            } else if (beat.sop) {
+                start_cell(port, cycle, beat, up_mask);
+            } else if (f.state == Frame::idle) {
+                count_framing(port);
+                f.state = Frame::hunt;
+            }
+            break;
+
+        case Frame::in_cell:
+            if (beat.sop) {
+                // One framing error for the beat, even when it is also a
+                // one-beat cell, which then ends in IDLE
+                count_framing(port);
+                kill_cell(port);
+                if (beat.eop) {
+                    drop_one_beat_cell(port, beat, up_mask);
+                    f.state = Frame::idle;
+                } else {
+                    start_cell(port, cycle, beat, up_mask);
+                }
+            } else if (beat.eop && f.beat < kBeats - 1) {
+                count_framing(port);
+                kill_cell(port);
+                f.state = Frame::idle;
+            } else if (f.beat == kBeats - 1 && !beat.eop) {
+                count_framing(port);
+                kill_cell(port);
+                f.state = Frame::hunt;
+            } else if (f.beat == kBeats - 1) {
+                complete_cell(port, cycle);
+                f.state = Frame::idle;
+            } else {
+                ++f.beat;
+            }
+            break;
+    }
+}
+
+void SwitchModel::on_credit_pins(int port, uint64_t cycle, bool port_up, bool credit_valid, int credit_vc) {
+    std::ostringstream where;
+    where << "input " << port << " cycle " << cycle << ": ";
+
+    if (!port_up) {
+        if (credit_valid) errors_(where.str() + "credit returned while port_up is low");
+        owed[port].fill(0);
+        was_up_[port] = false;
+        return;
+    }
+    if (!was_up_[port]) {
+        for (int c = 0; c < kNumClasses; ++c)
+            if (config_->lossless(c)) owed[port][c] += config_->classes[c].ll_credits;
+        was_up_[port] = true;
+    }
+    if (!credit_valid) return;
+    if (--owed[port][credit_vc] < 0) {
+        std::ostringstream msg;
+        msg << where.str() << "credit on class " << credit_vc << " that no cell or advertisement owes";
+        errors_(msg.str());
+        owed[port][credit_vc] = 0;
+    }
+}
+
+void SwitchModel::register_reset() {
+    predicted.clear();
+    for (auto& row : passed) row.fill(0);
+}
+
+}  // namespace mcq

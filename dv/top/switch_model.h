@@ -1,0 +1,90 @@
+// Transaction-level model of the switch: framing, checks, credits and counters
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <unordered_set>
+#include <vector>
+
+#include "cell.h"
+#include "links.h"
+#include "regmap.h"
+#include "scoreboard.h"
+
+namespace mcq {
+
+enum class Verdict { pass, disabled, crc, class_error, no_destination };
+
+struct Counters {
+    std::vector<std::array<std::array<uint64_t, 8>, kNumClasses>> per_class;  // [port][class][k]
+    std::vector<std::array<uint64_t, 8>> per_port;                            // [port][k]
+
+    explicit Counters(int ports = 0) : per_class(ports), per_port(ports) { clear(); }
+    void clear() {
+        for (auto& p : per_class)
+            for (auto& c : p) c.fill(0);
+        for (auto& p : per_port) p.fill(0);
+    }
+};
+
+class SwitchModel {
+public:
+    SwitchModel(int ports, const SwitchConfig* config, CellStore* store, Scoreboard* scoreboard, ErrorSink errors);
+
+    // One receive beat at the pins, with the state the switch sees in that cycle
+    void on_rx(int port, uint64_t cycle, const LinkBeat& beat, bool core_in_reset, uint64_t up_mask);
+
+    // Credit pins and port_up of one port in one cycle
+    void on_credit_pins(int port, uint64_t cycle, bool port_up, bool credit_valid, int credit_vc);
+
+    // Extra downstream credits that the egress must refuse and count
+    void expect_tx_credit_error(int port) { ++predicted.per_port[port][reg::kTxCreditErrors]; }
+    // A lossless cell sent without a credit while the reserve is full
+    void expect_overrun(uint64_t key) { overruns_.insert(key); }
+
+    void register_reset();
+
+    Counters predicted;
+    // Cells that passed every check, by input and class (admitted or congestion dropped)
+    std::vector<std::array<uint64_t, kNumClasses>> passed;
+    // Lossless credits still owed to each sender
+    std::vector<std::array<int64_t, kNumClasses>> owed;
+
+    uint64_t cells_started = 0;
+    uint64_t cells_killed = 0;
+
+    Verdict judge(int port, const CellWords& words, int vc, uint64_t up_mask, int& mapped) const;
+
+private:
+    enum class Frame { idle, in_cell, hunt };
+
+    struct Framer {
+        Frame state = Frame::idle;
+        int beat = 0;
+        bool active = false;
+        uint64_t key = 0;
+        int vc = 0;
+        bool owes = false;
+        Verdict verdict = Verdict::pass;
+        int mapped = 0;
+        uint64_t first_cycle = 0;
+        CellWords words{};
+    };
+
+    void start_cell(int port, uint64_t cycle, const LinkBeat& beat, uint64_t up_mask);
+    void kill_cell(int port);
+    void drop_one_beat_cell(int port, const LinkBeat& beat, uint64_t up_mask);
+    void complete_cell(int port, uint64_t cycle);
+    void count_framing(int port) { ++predicted.per_port[port][reg::kFramingErrors]; }
+
+    int ports_;
+    const SwitchConfig* config_;
+    CellStore* store_;
+    Scoreboard* scoreboard_;
+    ErrorSink errors_;
+    std::vector<Framer> framers_;
+    std::vector<bool> was_up_;
+    std::unordered_set<uint64_t> overruns_;
+};
+
+}  // namespace mcq

@@ -1,0 +1,63 @@
+# Top-level tests of mcq_top, run by make test. Most run on the 8-port build,
+# which simulates about four times faster; the 32-port build runs the cases
+# that need every port. Full-length performance runs are in dv/top/perf.mk.
+
+MCQ_TOP_FILES := $(call list_files,$(RTL_F) $(SVA_F))
+MCQ_TOP_CPP := $(sort $(wildcard dv/top/*.cpp))
+
+# Declares one top-level test: name, build (top8 or top32), arguments
+define mcq_top_test
+TOP_TESTS += $(1)
+$(1)_TOP := mcq_top
+$(1)_FILES := $(MCQ_TOP_FILES)
+$(1)_CPP := $(MCQ_TOP_CPP)
+$(1)_DEFINES := MCQ_NUM_PORTS=$(if $(filter top8,$(2)),8,32)
+$(1)_BUILD := $(2)
+$(1)_ARGS := +test=$(1) $(3)
+endef
+
+# Models and bring-up
+$(eval $(call mcq_top_test,model_selftest,top8,+seed=model_selftest))
+$(eval $(call mcq_top_test,smoke8,top8,+seed=smoke8_a))
+$(eval $(call mcq_top_test,smoke,top32,+seed=smoke_a))
+$(eval $(call mcq_top_test,sim_speed,top32,+seed=sim_speed +cycles=4000))
+$(eval $(call mcq_top_test,registers,top8,+seed=registers_access))
+
+# Uniform random unicast, one class and eight classes
+$(eval $(call mcq_top_test,uniform_030_1c,top8,+seed=uniform_030_1c +load=0.3 +classes=1 +cycles=20000))
+$(eval $(call mcq_top_test,uniform_060_1c,top8,+seed=uniform_060_1c +load=0.6 +classes=1 +cycles=20000))
+$(eval $(call mcq_top_test,uniform_090_1c,top8,+seed=uniform_090_1c +load=0.9 +classes=1 +cycles=20000))
+$(eval $(call mcq_top_test,uniform_090_1c_lossy,top8,+seed=uniform_090_1c_lossy +load=0.9 +classes=1 +lossy=1 +cycles=20000))
+$(eval $(call mcq_top_test,uniform_030_8c,top8,+seed=uniform_030_8c +load=0.3 +classes=8 +cycles=20000))
+$(eval $(call mcq_top_test,uniform_060_8c,top8,+seed=uniform_060_8c +load=0.6 +classes=8 +cycles=20000))
+$(eval $(call mcq_top_test,uniform_090_8c,top32,+seed=uniform_090_8c +load=0.9 +classes=8 +cycles=6000))
+
+# Overload, errors, classes, pacing, resets
+$(eval $(call mcq_top_test,overload_all_to_one,top8,+seed=overload_all_to_one))
+$(eval $(call mcq_top_test,overload_all_to_one32,top32,+seed=overload_all_to_one32))
+$(eval $(call mcq_top_test,errors,top32,+seed=errors_every_port))
+$(eval $(call mcq_top_test,errors8,top8,+seed=errors8_every_port +rounds=4))
+$(eval $(call mcq_top_test,framing_credits,top8,+seed=framing_credits +repeats=6))
+$(eval $(call mcq_top_test,classes,top8,+seed=classes_dwrr_strict +window=8000))
+$(eval $(call mcq_top_test,pacing,top8,+seed=pacing_25_100_200))
+$(eval $(call mcq_top_test,resets,top32,+seed=resets_mid_traffic +cycles=2000))
+$(eval $(call mcq_top_test,resets8,top8,+seed=resets8_mid_traffic))
+
+# Zero-load latency: one pair in seven at 32 ports here, every pair in make perf
+$(eval $(call mcq_top_test,latency,top32,+seed=latency_sampled_pairs +pair_step=7))
+
+# Design-review cases
+$(eval $(call mcq_top_test,review_three_single_cells,top32,+seed=review_three_single_cells))
+$(eval $(call mcq_top_test,review_one_cell_voq,top8,+seed=review_one_cell_voq))
+$(eval $(call mcq_top_test,review_deep_voq,top8,+seed=review_deep_voq))
+$(eval $(call mcq_top_test,review_drain_rule,top32,+seed=review_drain_rule))
+
+# Multicast is not built yet: unicast must stay intact beside it
+$(eval $(call mcq_top_test,multicast_accept,top8,+seed=multicast_accept))
+
+# Shortened performance runs (2,000 slots)
+$(eval $(call mcq_top_test,perf_queue_n8_l080_short,top32,+seed=perf_queue_n8_l080 +ports=8 +load=0.8 +slots=2000))
+$(eval $(call mcq_top_test,perf_queue_n32_l090_short,top32,+seed=perf_queue_n32_l090 +ports=32 +load=0.9 +slots=2000))
+$(eval $(call mcq_top_test,perf_tput_uniform_short,top32,+seed=perf_tput_uniform +pattern=uniform +slots=2000))
+$(eval $(call mcq_top_test,perf_tput_diagonal_short,top32,+seed=perf_tput_diagonal +pattern=diagonal +slots=2000))
+$(eval $(call mcq_top_test,perf_tput_hotspot_short,top32,+seed=perf_tput_hotspot +pattern=hotspot +slots=2000))
