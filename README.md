@@ -90,20 +90,22 @@ few hundred cycles per second.
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Zero-load latency, last beat in to first beat out | at most 80 cycles | 38 to 44 cycles over all 1,024 pairs | `test` (`latency`, one pair in seven) and `perf` (`latency_all_pairs`) |
-| Mean total queue, N = 32, λ = 0.9, 4,000 slots | at most 720 cells and 5 × OQ | 124.6 cells, 0.93 × the OQ model | `test` (`perf_queue_n32_l090_short`) |
-| Delivered throughput, uniform, λ = 0.95, 4,000 slots | at least 99.5 % | 100.0 % after the drain | `test` (`perf_tput_uniform_short`) |
+| Mean total queue, uniform Bernoulli unicast, N = 4, 8, 16, 32 at λ = 0.5, 0.8, 0.9, 50,000 slots | at most 5Nλ/(2(1−λ)) and 5 × OQ | met at all 12 points, 0.89 to 1.11 × the OQ model (N = 32: 8.5, 46.8 and 117.2 cells against bounds of 80, 320 and 720) | `perf` (`perf_queue_n*`) |
+| Delivered throughput, λ = 0.95, 200,000 slots, uniform, diagonal and hot-spot | at least 99.5 %, no lossless drop | 100 % of about 6.08 million cells on each pattern after the drain, no lossless drop | `perf` (`perf_tput_*`) |
 | DWRR shares, quanta 1:2:3:4 | configured shares | 0.100, 0.200, 0.300, 0.400 | `test` (`classes`) |
 | Pacing at 25, 100, 200 Gb/s | configured rate | 24.99, 100.02, 200.01 Gb/s | `test` (`pacing`) |
 | `mcq_match_engine` at 32 ports, ASAP7 slow corner, 2.353 ns | no negative slack | +576 ps, 502,681 cells (before layout) | `synth` |
 | `mcq_request_agg` at 32 ports, same conditions | no negative slack | +413 ps, 832,629 cells (before layout) | `synth` |
 | Simulation speed of the 32-port model | none | about 430 cycles per CPU second | `test` (`sim_speed`) |
 
-The CI runs of the queue and throughput targets are shortened to 4,000 slots
-at N = 8 and 32 and to the uniform and diagonal patterns. The full sweep (N = 4,
-8, 16 and 32 at λ = 0.5, 0.8 and 0.9 over 50,000 slots) and the 200,000-slot
-throughput runs on uniform, diagonal and hot-spot traffic are in `make perf`,
-because one 200,000-slot run takes over an hour at this simulation speed.
-Their results are not in this table because they were not completed.
+CI runs the queue and throughput targets in shortened form only: two queue
+points (N = 8 at λ = 0.8 and N = 32 at λ = 0.9) and the three throughput
+patterns over 2,000 slots, and the latency of one pair in seven. A
+short run is not evidence that a target is met. The full sweep and the
+200,000-slot throughput runs are in `make perf`, because one 200,000-slot run
+takes over an hour at this simulation speed. The `perf` figures above come
+from its tests, run one by one on the same 32-port build. The details are in
+`dv/top/README.rst`.
 
 ## Known issues
 
@@ -125,5 +127,13 @@ Their results are not in this table because they were not completed.
   `review_three_single_cells`, listed as failing). A matching holds a pair
   until its first accept, four cycles after its snapshot, so the next two
   snapshots cannot request the same one-cell queues.
-- The performance sweep at full length has not been completed (see above).
 - CI takes about 30 minutes, above the ten minutes aimed at.
+- `make elab` reads the design at 16 and 4 ports. The 32-port run
+  (`make elab-p32`) needs about 6 minutes and 6 GB and is not part of CI.
+- The bound checkers are not gated until the first reset has acted, so they
+  report failures on the random state of the first two cycles. The top-level
+  testbench counts those and fails only on assertions after the reset.
+- The `PORT_UP_MIN` case with a delayed link (a cell or credit in flight
+  across a short `port_up` low time) is covered by the register-block unit
+  test and the reset tests with no link delay. A top-level run with a
+  20-cycle link delay is not written yet.
