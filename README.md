@@ -73,7 +73,7 @@ make lint test elab mutants
 | `lint` | Verilator `-Wall` and slang on the shipped 32-port build, at 4 ports, and on the ASAP7 macro path. Waivers with their reasons are in `rtl/lint/verilator_waivers.vlt`. |
 | `test` | every unit bench in `dv/unit/*/test.mk` and every top-level test in `dv/top/test.mk`, with assertions on and fixed seeds |
 | `elab` | Yosys reads the design at 16 and 4 ports and fails on a latch, a loop, or an undriven or multiply driven net. `elab-p32` runs the full size. |
-| `mutants` | the deliberate test-bug table in `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/units_in_ci.txt` |
+| `mutants` | the deliberate test-bug table in `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/units_in_ci.txt` (common, sched, output, top) |
 | `perf` | the full-length queue and throughput runs and the latency of every pair, outside CI |
 | `synth` | Yosys synthesis and OpenSTA timing of `mcq_match_engine` and `mcq_request_agg` at 32 ports |
 
@@ -127,6 +127,13 @@ from its tests, run one by one on the same 32-port build. The details are in
   `review_three_single_cells`, listed as failing). A matching holds a pair
   until its first accept, four cycles after its snapshot, so the next two
   snapshots cannot request the same one-cell queues.
+- Mutants: in the first run of the 30-row table, 24 were killed, and four
+  survived (m009, m016 and m018 in the register block's counters, m027 in
+  admission). m019 has no verdict because the draw took the nonblocking
+  assignment `<=` for a comparison, and m017 does not build. The shares of
+  the common pieces, the scheduler, the output side and the top are in CI and
+  all theirs were killed. The register block and ingress shares are kept out
+  of CI until their survivors have a test or an equivalence proof.
 - CI takes about 30 minutes, above the ten minutes aimed at.
 - `make elab` reads the design at 16 and 4 ports. The 32-port run
   (`make elab-p32`) needs about 6 minutes and 6 GB and is not part of CI.
