@@ -88,7 +88,6 @@ void check_port_up_rise(Env& env, uint64_t fall, uint64_t reset_end, const char*
     const uint64_t due = std::max(fall + min_low, reset_end);
     env.require(rise - fall >= min_low, std::string("port_up low for less than PORT_UP_MIN after ") + which);
     env.require(rise <= due + 8, std::string("port_up rose more than 8 cycles late after ") + which);
-    (void)low;
 }
 
 }  // namespace
