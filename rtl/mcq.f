@@ -10,6 +10,7 @@ rtl/if/mcq_cfg_if.sv
 rtl/if/mcq_event_if.sv
 rtl/if/mcq_issue_if.sv
 rtl/if/mcq_mcast_if.sv
+rtl/if/mcq_mcast_head_if.sv
 rtl/if/mcq_oq_egress_if.sv
 rtl/if/mcq_sched_count_if.sv
 rtl/if/mcq_snapshot_if.sv

@@ -1,0 +1,82 @@
+// Input buffer to multicast scheduler, one per input: the multicast heads, the
+// order masks that hide outputs behind older unicast cells, and back the claims,
+// head moves and multicast read-out addresses
+interface mcq_mcast_head_if;
+  import mcq_pkg::*;
+
+  // Head cell of the multicast queue of each class, valid once its last beat
+  // is stored. head_fanout is the header fanout as stored, before disabled
+  // ports are removed. A head moved on by advance drops its valid in the next
+  // cycle, and the next cell of the queue is presented some cycles later.
+  class_mask_t                  head_valid;
+  ib_addr_t [NUM_CLASSES-1:0]   head_addr;
+  port_mask_t [NUM_CLASSES-1:0] head_fanout;
+
+  // Order between unicast and multicast, per class and output. order_block
+  // hides output j from the head of class c while VOQ (j, c) is ready, or holds
+  // more than one released cell that no matching has issued. order_single
+  // marks a VOQ with exactly one such cell, which hides j unless an older
+  // matching in flight has matched that input to j in class c.
+  port_mask_t [NUM_CLASSES-1:0] order_block;
+  port_mask_t [NUM_CLASSES-1:0] order_single;
+
+  // Head of class advance_class leaves: its residue is fully claimed or came
+  // out empty. Drops the queue's reference to the cell.
+  logic                         advance_valid;
+  class_t                       advance_class;
+
+  // Outputs claimed for the head of claim_class in this cycle, by one early
+  // allocation or one late fill. claim_first marks the first claim of that
+  // cell by this matching, which takes a reference for its read-out.
+  logic                         claim_valid;
+  class_t                       claim_class;
+  port_mask_t                   claim_outputs;
+  logic                         claim_first;
+
+  // Outputs taken from the head of remove_class without a claim (ports that
+  // are disabled when the cell becomes head, or later), counted as flush
+  // drops and advancing the order counts like claims
+  logic                         remove_valid;
+  class_t                       remove_class;
+  port_mask_t                   remove_outputs;
+
+  // Address of the multicast cell to read out, valid in the cycle of an issue
+  // whose by_input entry for this input has mcast set
+  ib_addr_t                     issue_addr;
+
+  modport buffer(
+      output head_valid,
+      output head_addr,
+      output head_fanout,
+      output order_block,
+      output order_single,
+      input advance_valid,
+      input advance_class,
+      input claim_valid,
+      input claim_class,
+      input claim_outputs,
+      input claim_first,
+      input remove_valid,
+      input remove_class,
+      input remove_outputs,
+      input issue_addr
+  );
+
+  modport sched(
+      input head_valid,
+      input head_addr,
+      input head_fanout,
+      input order_block,
+      input order_single,
+      output advance_valid,
+      output advance_class,
+      output claim_valid,
+      output claim_class,
+      output claim_outputs,
+      output claim_first,
+      output remove_valid,
+      output remove_class,
+      output remove_outputs,
+      output issue_addr
+  );
+endinterface
