@@ -36,9 +36,13 @@ CONTROL_LINE = re.compile(
     r"\b(if|case|casez|unique|priority|state\w*|\w*valid\w*|\w*ready\w*|\w*enable\w*|\w*_en)\b"
     r"|==|!=|>=|(?<![<=-])>(?![>=])|(?<![<])<(?![<=])"
 )
-LVALUE = r"[A-Za-z_][\w.]*\s*(\[[^\]]*\]\s*)*"
+# Left-hand side of a nonblocking assignment: a name with any mix of selects
+# and struct fields (out_beat[p].data, columns[slot[1:0]]) or a concatenation
+SELECT = r"\s*\[[^;=?]*\]"
+LVALUE = r"[A-Za-z_]\w*(" + SELECT + r"|\.[A-Za-z_]\w*)*"
 NONBLOCKING_PREFIX = re.compile(
-    r"^\s*((else\s+)?if\s*\(.*\)\s*|else\s+)?(" + LVALUE + r"|\{[^}]*\})\s*$"
+    r"^\s*((end\s+)?(else\s+)?(if\s*\(.*\)\s*)?(begin\s+)?|(default|[\w', ]+)\s*:(?!:)\s*)?"
+    r"(" + LVALUE + r"|\{[^}]*\})\s*$"
 )
 RESET_IF = re.compile(r"^\s*if\s*\(\s*!\s*\w*rst\w*\s*\)")
 
@@ -105,10 +109,18 @@ def replacements(text, pattern, replace):
 
 
 def nonblocking_index(text):
-    """Index of the nonblocking assignment in the line, or -1."""
-    index = text.find("<=")
-    if index >= 0 and NONBLOCKING_PREFIX.match(text[:index]):
-        return index
+    """Index of the nonblocking assignment in the line, or -1. Only the first
+    <= outside parentheses can be one, and only behind an assignable name."""
+    depth = 0
+    for index, char in enumerate(text):
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth = max(0, depth - 1)
+        elif depth == 0 and text.startswith("<=", index):
+            if index > 0 and text[index - 1] in "<>=!":
+                return -1
+            return index if NONBLOCKING_PREFIX.match(text[:index]) else -1
     return -1
 
 
@@ -118,16 +130,16 @@ def op_equality(text):
 
 def op_relational(text):
     assign_at = nonblocking_index(text)
+    swap = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}
     found = []
-    for candidate in replacements(
-        text,
-        r"(?<![<>=!-])(<=|>=|<|>)(?![<>=])",
-        lambda m: {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}[m.group(0)],
-    ):
-        # Leave the nonblocking assignment itself alone
-        if assign_at >= 0 and candidate[: assign_at + 2] != text[: assign_at + 2]:
-            continue
-        found.append(candidate)
+    for span_start, span_end in code_spans(text):
+        for match in re.finditer(r"(?<![<>=!-])(<=|>=|<|>)(?![<>=])", text[span_start:span_end]):
+            begin = span_start + match.start()
+            # The nonblocking assignment is no comparison, so it is left alone
+            if begin == assign_at:
+                continue
+            end = span_start + match.end()
+            found.append(text[:begin] + swap[match.group(0)] + text[end:])
     return found
 
 

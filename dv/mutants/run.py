@@ -17,7 +17,7 @@ WAIVER_LIMIT = 2
 # Builds of a top-level test can take several minutes on top of the test's
 # own time-out, which the Makefile applies to the run alone
 WALL_CLOCK_SECONDS = 2400
-COPY_IGNORE = shutil.ignore_patterns(".git", "build", "__pycache__")
+COPY_IGNORE = shutil.ignore_patterns(".git", "build", "build-*", "__pycache__")
 
 
 def read_names(path, with_reason):
@@ -83,7 +83,8 @@ def run_test(tree, test):
     except subprocess.TimeoutExpired:
         return "timeout", f"no result within {WALL_CLOCK_SECONDS} s"
     build = tree / "build"
-    if any(build.glob("*/build.failed")):
+    # Build folders may be nested (ingress/buffer_p4)
+    if any(build.rglob("build.failed")):
         return "nobuild", "the copy does not build"
     result = build / test / "result"
     if not result.exists():
@@ -127,7 +128,7 @@ def main():
     root = args.root.resolve()
     mutant_dir = root / "dv" / "mutants"
     table_path = mutant_dir / draw.TABLE_NAME
-    work = root / "build" / "mutants"
+    work = root / os.environ.get("BUILD", "build") / "mutants"
     failures = []
 
     if not table_path.exists():
@@ -188,7 +189,7 @@ def main():
             results[row["id"]] = future.result()
 
     # Table
-    print("Deliberate test bugs, each applied to a copy of the tree under build/mutants/")
+    print(f"Deliberate test bugs, each applied to a copy of the tree under {work.relative_to(root)}/")
     print(f"{'id':<6}{'unit':<10}{'status':<10}{'catching test':<26}file:line  old -> new")
     for row in selected:
         if row["id"] not in results:

@@ -51,3 +51,16 @@ $(eval $(call CSR_TEST,reset,32,csr_reset_maple))
 UNIT_C_TESTS += csr_header
 csr_header_SRC := dv/unit/csr/mcq_regs_check.c
 csr_header_CFLAGS := -std=c99 -Wall -Wextra -Werror -pedantic -Isw
+
+# Register resets of one cycle in mid-traffic, on a bench of its own
+CSR_SHORT_RESET_FILES := \
+	$(filter-out dv/unit/csr/mcq_csr_tb_pkg.sv dv/unit/csr/mcq_csr_tb.sv,$(CSR_FILES)) \
+	dv/unit/csr/mcq_csr_short_reset_tb.sv
+
+UNIT_TESTS += csr_short_reset_p4
+csr_short_reset_p4_TOP := mcq_csr_short_reset_tb
+csr_short_reset_p4_FILES := $(CSR_SHORT_RESET_FILES)
+csr_short_reset_p4_CPP :=
+csr_short_reset_p4_DEFINES := MCQ_NUM_PORTS=4
+csr_short_reset_p4_ARGS := +seed=csr_short_reset_rowan +name=csr_short_reset_p4 +verilator+quiet
+csr_short_reset_p4_BUILD := csr_short_reset_p4
