@@ -207,6 +207,9 @@ list-tests:
 mutants:
 	@python3 dv/mutants/run.py --jobs $(JOBS)
 
+# Formal proofs are written in formal/formal.mk
+include formal/formal.mk
+
 # Unit synthesis is written in syn/synth.mk
 ifeq ($(wildcard syn/synth.mk),)
 .PHONY: synth

@@ -9,6 +9,7 @@ rtl/ingress/mcq_ingress_buffer_chk.sv
 rtl/ingress/mcq_ingress_port_chk.sv
 rtl/sched/mcq_match_engine_chk.sv
 rtl/sched/mcq_request_agg_chk.sv
+rtl/sched/mcq_voq_cells_chk.sv
 rtl/output/mcq_crossbar_chk.sv
 rtl/output/mcq_egress_sched_chk.sv
 rtl/output/mcq_output_queue_chk.sv
@@ -26,6 +27,7 @@ rtl/ingress/mcq_ingress_buffer_bind.sv
 rtl/ingress/mcq_ingress_port_bind.sv
 rtl/sched/mcq_match_engine_bind.sv
 rtl/sched/mcq_request_agg_bind.sv
+rtl/sched/mcq_voq_cells_bind.sv
 rtl/output/mcq_crossbar_bind.sv
 rtl/output/mcq_egress_sched_bind.sv
 rtl/output/mcq_output_queue_bind.sv

@@ -14,6 +14,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import draw  # noqa: E402
 
 WAIVER_LIMIT = 2
+# A waived survivor must be proved equivalent to the original at these sizes
+EQY_PORTS = (4,)
+EQY_DEPTH = 2
 # Builds of a top-level test can take several minutes on top of the test's
 # own time-out, which the Makefile applies to the run alone
 WALL_CLOCK_SECONDS = 2400
@@ -101,20 +104,89 @@ def run_mutant(root, work, row):
     """Applies one fault to a fresh copy and runs its catching test there."""
     tree = work / row["id"]
     copy_tree(root, tree)
-    path = tree / row["file"]
-    if not path.exists():
-        return "gone", "file is gone", None
-    lines = path.read_text().splitlines(keepends=True)
-    index = locate(lines, row)
-    if index is None:
+    line = apply_mutant(tree, row)
+    if line is None:
         return "gone", "line is gone", None
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = (indent + row["new text"]).rstrip() + "\n"
-    path.write_text("".join(lines))
 
     outcome, detail = run_test(tree, row["catching test"])
     status = {"pass": "survived", "fail": "killed"}.get(outcome, outcome)
-    return status, detail, index + 1
+    return status, detail, line
+
+
+def apply_mutant(tree, row):
+    """Writes the row's fault into the copy. Returns the line number or None."""
+    path = tree / row["file"]
+    if not path.exists():
+        return None
+    lines = path.read_text().splitlines(keepends=True)
+    index = locate(lines, row)
+    if index is None:
+        return None
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = (indent + row["new text"]).rstrip() + "\n"
+    path.write_text("".join(lines))
+    return index + 1
+
+
+EQY_SCRIPT = """[gold]
+{read} {gold_files} --top {top}
+prep -top {top}
+
+[gate]
+{read} {gate_files} --top {top}
+prep -top {top}
+
+[collect *]
+group *
+
+[strategy sby]
+use sby
+depth {depth}
+engine abc pdr
+"""
+
+
+def prove_equivalent(root, work, row, ports):
+    """Compares the row's module with its mutated copy in eqy, with the RAM
+    wrappers left as black boxes. The module is taken as one partition, which
+    abc proves at once when the two netlists come out the same. Returns
+    (proved, detail)."""
+    tree = work / f"{row['id']}_eqy_p{ports}"
+    copy_tree(root, tree)
+    if apply_mutant(tree, row) is None:
+        return False, "line is gone"
+    top = Path(row["file"]).stem
+    files = [line.split("//", 1)[0].strip() for line in (root / "rtl" / "mcq.f").read_text().splitlines()]
+    files = [name for name in files if name]
+    read = (
+        f"read_slang -D MCQ_NUM_PORTS={ports} --blackboxed-module mcq_ram_1r1w "
+        "--blackboxed-module mcq_ram_1p"
+    )
+    config = EQY_SCRIPT.format(
+        read=read,
+        gold_files=" ".join(str(root / name) for name in files),
+        gate_files=" ".join(str(tree / name) for name in files),
+        top=top,
+        depth=EQY_DEPTH,
+    )
+    (tree / "equivalence.eqy").write_text(config)
+    environment = dict(os.environ, TMPDIR="/tmp", TERM=os.environ.get("TERM", "xterm"))
+    try:
+        result = subprocess.run(
+            ["eqy", "-f", "equivalence.eqy"],
+            cwd=tree,
+            capture_output=True,
+            text=True,
+            env=environment,
+            timeout=WALL_CLOCK_SECONDS,
+            check=False,
+        )
+    except subprocess.TimeoutExpired:
+        return False, f"eqy gave no result within {WALL_CLOCK_SECONDS} s"
+    (tree / "eqy.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+        return True, f"eqy proved {top} equivalent at {ports} ports"
+    return False, f"eqy did not prove {top} equivalent at {ports} ports (log in {tree}/eqy.log)"
 
 
 def main():
@@ -188,6 +260,16 @@ def main():
             row = futures[future]
             results[row["id"]] = future.result()
 
+    # A waiver stands only with an equivalence proof of its own
+    proofs = {}
+    for row in runnable:
+        if row["id"] in waivers and results[row["id"]][0] == "survived":
+            for ports in EQY_PORTS:
+                proved, detail = prove_equivalent(root, work, row, ports)
+                print(f"{row['id']}: {detail}")
+                if not proved:
+                    proofs[row["id"]] = detail
+
     # Table
     print(f"Deliberate test bugs, each applied to a copy of the tree under {work.relative_to(root)}/")
     print(f"{'id':<6}{'unit':<10}{'status':<10}{'catching test':<26}file:line  old -> new")
@@ -196,7 +278,7 @@ def main():
             status, detail, line = "not run", "baseline failed", None
         else:
             status, detail, line = results[row["id"]]
-        waived = row["id"] in waivers
+        waived = row["id"] in waivers and row["id"] not in proofs
         if status == "survived" and waived:
             shown = "waived"
         else:
@@ -207,6 +289,8 @@ def main():
         print(f"{'':<16}+ {row['new text'] or '(line removed)'}")
         if status == "survived" and not waived:
             failures.append(f"{row['id']} survived {row['catching test']}")
+            if row["id"] in proofs:
+                failures.append(f"{row['id']} is waived without a proof: {proofs[row['id']]}")
         elif status in ("timeout", "error", "not run"):
             failures.append(f"{row['id']} has no verdict: {detail}")
         elif status in draw.LEFT_STATUSES:

@@ -1,0 +1,408 @@
+// Formal harness of mcq_match_engine. It drives the engine's ports only and
+// follows one matching, picked by the free input watch, from its snapshot to
+// its issue, and within it one input and one output held constant by the
+// solver, so every pair is covered while the harness records four bits.
+// Matchings are counted in order at the snapshot, the early allocation, the
+// late fill and the issue, so the harness needs neither the engine's latency
+// nor its slot numbers.
+module mcq_match_formal
+  import mcq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic watch,
+    input port_t watch_in,
+    input port_t watch_out,
+
+    // Request aggregation side
+    input logic                                                snap_valid,
+    input logic         [NUM_PORTS-1:0][NUM_PORTS-1:0]         req,
+    input class_t       [NUM_PORTS-1:0][NUM_PORTS-1:0]         req_class,
+    input level_t       [NUM_PORTS-1:0][NUM_PORTS-1:0]         req_level,
+    input sched_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0]         req_count,
+    input global_cfg_t                                         glb,
+    input class_cfg_t   [NUM_CLASSES-1:0]                      cls,
+    input port_cfg_t    [NUM_PORTS-1:0]                        port,
+    input port_mask_t                                          port_up,
+
+    // Multicast scheduler side
+    input port_mask_t                  early_in_busy,
+    input port_mask_t                  early_out_claim,
+    input port_t      [NUM_PORTS-1:0]  early_out_src,
+    input class_t     [NUM_PORTS-1:0]  early_out_class,
+    input port_mask_t                  late_in_busy,
+    input port_mask_t                  late_out_claim,
+    input port_t      [NUM_PORTS-1:0]  late_out_src,
+    input class_t     [NUM_PORTS-1:0]  late_out_class
+);
+
+  // Snapshot to issue, from the architecture's matching engine budget
+  localparam int unsigned LATENCY_MAX = 16;
+  localparam int unsigned FLIGHT_W = INFLIGHT_W + 1;
+  localparam int unsigned AGE_W = $clog2(LATENCY_MAX + 2);
+
+  mcq_cfg_if cfg ();
+  mcq_snapshot_if snapshot ();
+  mcq_mcast_if mcast ();
+  mcq_issue_if issue ();
+
+  phase_t phase;
+
+  assign cfg.glb     = glb;
+  assign cfg.cls     = cls;
+  assign cfg.port    = port;
+  assign cfg.port_up = port_up;
+
+  assign snapshot.snap_valid = snap_valid;
+  assign snapshot.req        = req;
+  assign snapshot.req_class  = req_class;
+  assign snapshot.req_level  = req_level;
+  assign snapshot.req_count  = req_count;
+
+`ifdef MCQ_FORMAL_NO_MCAST
+  assign mcast.early_in_busy   = '0;
+  assign mcast.early_out_claim = '0;
+  assign mcast.early_out_src   = '0;
+  assign mcast.early_out_class = '0;
+  assign mcast.late_in_busy    = '0;
+  assign mcast.late_out_claim  = '0;
+  assign mcast.late_out_src    = '0;
+  assign mcast.late_out_class  = '0;
+`else
+  assign mcast.early_in_busy   = early_in_busy;
+  assign mcast.early_out_claim = early_out_claim;
+  assign mcast.early_out_src   = early_out_src;
+  assign mcast.early_out_class = early_out_class;
+  assign mcast.late_in_busy    = late_in_busy;
+  assign mcast.late_out_claim  = late_out_claim;
+  assign mcast.late_out_src    = late_out_src;
+  assign mcast.late_out_class  = late_out_class;
+`endif
+
+  mcq_match_engine u_engine (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .phase   (phase),
+      .cfg     (cfg),
+      .snapshot(snapshot),
+      .mcast   (mcast),
+      .issue   (issue)
+  );
+
+  // Reset in the first cycle, and again whenever the solver likes
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  assume_first_cycle_reset :
+  assume property (@(posedge clk) started || !rst_n);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase <= '0;
+    end else begin
+      phase <= phase + 1'b1;
+    end
+  end
+
+  // Snapshots come on even phases only
+  assume_snapshot_even :
+  assume property (@(posedge clk) !snap_valid || !phase[0]);
+
+  logic take;
+
+  assign take = rst_n && snap_valid;
+
+  // Matchings counted at each step
+  logic [FLIGHT_W-1:0] issue_open;
+  logic [FLIGHT_W-1:0] early_open;
+  logic [FLIGHT_W-1:0] late_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_open <= '0;
+      early_open <= '0;
+      late_open  <= '0;
+    end else begin
+      issue_open <= issue_open + FLIGHT_W'(take) - FLIGHT_W'(issue.valid);
+      early_open <= early_open + FLIGHT_W'(take) - FLIGHT_W'(mcast.early_valid);
+      late_open  <= late_open + FLIGHT_W'(take) - FLIGHT_W'(mcast.late_valid);
+    end
+  end
+
+  // Early claims of every slot, which the late fill must respect
+  port_mask_t [MAX_INFLIGHT-1:0]                slot_busy;
+  class_t     [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] slot_busy_class;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_busy <= '0;
+    end else if (mcast.early_valid) begin
+      slot_busy[mcast.early_slot] <= mcast.early_in_busy;
+      for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+        if (mcast.early_out_claim[j]) begin
+          slot_busy_class[mcast.early_slot][mcast.early_out_src[j]] <= mcast.early_out_class[j];
+        end
+      end
+    end
+  end
+
+  // Multicast replies within the interface's rules: an input is busy exactly
+  // when it has claims, all claims of an input carry one class, and the late
+  // fill claims free outputs for inputs that are free or already carry the
+  // same cell
+  logic early_rules;
+  logic late_rules;
+
+  always_comb begin
+    early_rules = 1'b1;
+    late_rules  = 1'b1;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      logic   has_early;
+      logic   has_late;
+      class_t early_first;
+      class_t late_first;
+      logic   late_busy_before;
+      has_early        = 1'b0;
+      has_late         = 1'b0;
+      early_first      = '0;
+      late_busy_before = slot_busy[mcast.late_slot][i];
+      late_first       = slot_busy_class[mcast.late_slot][i];
+      for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+        if (mcast.early_out_claim[j] && mcast.early_out_src[j] == port_t'(i)) begin
+          if (has_early && mcast.early_out_class[j] != early_first) begin
+            early_rules = 1'b0;
+          end
+          has_early   = 1'b1;
+          early_first = mcast.early_out_class[j];
+        end
+        if (mcast.late_out_claim[j] && mcast.late_out_src[j] == port_t'(i)) begin
+          if ((has_late || late_busy_before) && mcast.late_out_class[j] != late_first) begin
+            late_rules = 1'b0;
+          end
+          if (!mcast.late_in_busy[i]) begin
+            late_rules = 1'b0;
+          end
+          has_late   = 1'b1;
+          late_first = mcast.late_out_class[j];
+        end
+      end
+      if (mcast.early_in_busy[i] != has_early) begin
+        early_rules = 1'b0;
+      end
+      if (mcast.late_in_busy[i] && !has_late && !late_busy_before) begin
+        late_rules = 1'b0;
+      end
+      if (mcast.late_in_busy[i] && !mcast.late_in_free[i] && !late_busy_before) begin
+        late_rules = 1'b0;
+      end
+    end
+    for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+      if (mcast.late_out_claim[j] && !mcast.late_out_free[j]) begin
+        late_rules = 1'b0;
+      end
+    end
+  end
+
+  assume_early_rules :
+  assume property (@(posedge clk) !rst_n || !mcast.early_valid || early_rules);
+
+  assume_late_rules :
+  assume property (@(posedge clk) !rst_n || !mcast.late_valid || late_rules);
+
+  // The watched pair never changes
+  port_t held_in;
+  port_t held_out;
+
+  always_ff @(posedge clk) begin
+    held_in  <= watch_in;
+    held_out <= watch_out;
+  end
+
+  assume_pair_constant :
+  assume property (@(posedge clk) !started || (watch_in == held_in && watch_out == held_out));
+
+  // The watched matching
+  logic                    tracking;
+  logic   [FLIGHT_W-1:0]   issue_ahead;
+  logic   [FLIGHT_W-1:0]   early_ahead;
+  logic   [FLIGHT_W-1:0]   late_ahead;
+  logic                    early_seen;
+  logic                    late_seen;
+  logic   [   AGE_W-1:0]   age;
+  logic                    watched_req;
+  class_t                  watched_class;
+  logic                    watched_busy;
+  class_t                  watched_busy_class;
+  logic                    watched_claim;
+  port_t                   watched_src;
+  class_t                  watched_claim_class;
+  logic                    watched_early;
+  logic                    watched_late;
+  logic                    watched_issue;
+  logic                    capture;
+  logic                    late_busy_now;
+  class_t                  late_class_now;
+
+  assign capture       = !tracking && take && watch;
+  assign watched_early = rst_n && tracking && mcast.early_valid && !early_seen && early_ahead == '0;
+  assign watched_late  = rst_n && tracking && mcast.late_valid && !late_seen && late_ahead == '0;
+  assign watched_issue = rst_n && tracking && issue.valid && issue_ahead == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tracking   <= 1'b0;
+      early_seen <= 1'b0;
+      late_seen  <= 1'b0;
+      age        <= '0;
+    end else if (!tracking) begin
+      if (capture) begin
+        tracking    <= 1'b1;
+        early_seen  <= 1'b0;
+        late_seen   <= 1'b0;
+        age         <= '0;
+        issue_ahead <= issue_open - FLIGHT_W'(issue.valid);
+        early_ahead <= early_open - FLIGHT_W'(mcast.early_valid);
+        late_ahead  <= late_open - FLIGHT_W'(mcast.late_valid);
+      end
+    end else begin
+      age <= age + 1'b1;
+      if (issue.valid) begin
+        if (issue_ahead == '0) begin
+          tracking <= 1'b0;
+        end else begin
+          issue_ahead <= issue_ahead - 1'b1;
+        end
+      end
+      if (mcast.early_valid && !early_seen) begin
+        if (early_ahead == '0) begin
+          early_seen <= 1'b1;
+        end else begin
+          early_ahead <= early_ahead - 1'b1;
+        end
+      end
+      if (mcast.late_valid && !late_seen) begin
+        if (late_ahead == '0) begin
+          late_seen <= 1'b1;
+        end else begin
+          late_ahead <= late_ahead - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Late claims of the watched input, if any
+  always_comb begin
+    late_busy_now  = 1'b0;
+    late_class_now = '0;
+    for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+      if (mcast.late_out_claim[j] && mcast.late_out_src[j] == held_in) begin
+        late_busy_now  = 1'b1;
+        late_class_now = mcast.late_out_class[j];
+      end
+    end
+  end
+
+  // Request, class and claims of the watched pair
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      watched_req   <= req[watch_in][watch_out];
+      watched_class <= req_class[watch_in][watch_out];
+      watched_busy  <= 1'b0;
+      watched_claim <= 1'b0;
+    end
+    if (watched_early) begin
+      watched_busy  <= mcast.early_in_busy[held_in];
+      watched_claim <= mcast.early_out_claim[held_out];
+      watched_src   <= mcast.early_out_src[held_out];
+      watched_claim_class <= mcast.early_out_class[held_out];
+      for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+        if (mcast.early_out_claim[j] && mcast.early_out_src[j] == held_in) begin
+          watched_busy_class <= mcast.early_out_class[j];
+        end
+      end
+    end
+    if (watched_late) begin
+      if (mcast.late_in_busy[held_in]) begin
+        watched_busy <= 1'b1;
+      end
+      if (late_busy_now) begin
+        watched_busy_class <= late_class_now;
+      end
+      if (mcast.late_out_claim[held_out]) begin
+        watched_claim       <= 1'b1;
+        watched_src         <= mcast.late_out_src[held_out];
+        watched_claim_class <= mcast.late_out_class[held_out];
+      end
+    end
+  end
+
+  // Validity and maximality of the watched issue at the watched pair
+  issue_in_t  in_view;
+  issue_out_t out_view;
+  issue_out_t dest_view;
+  issue_in_t  src_view;
+  logic       pair_matched;
+
+  assign in_view      = issue.by_input[held_in];
+  assign out_view     = issue.by_output[held_out];
+  assign dest_view    = issue.by_output[in_view.dest];
+  assign src_view     = issue.by_input[out_view.src];
+  assign pair_matched = in_view.valid && !in_view.mcast && in_view.dest == held_out;
+
+  issue_requested :
+  assert property (@(posedge clk) !watched_issue || !pair_matched ||
+                   (watched_req && in_view.tclass == watched_class));
+
+  issue_input_view :
+  assert property (@(posedge clk) !watched_issue || !in_view.valid || in_view.mcast ||
+                   (dest_view.valid && !dest_view.mcast && dest_view.src == held_in &&
+                    dest_view.tclass == in_view.tclass));
+
+  issue_output_view :
+  assert property (@(posedge clk) !watched_issue || !out_view.valid || out_view.mcast ||
+                   (src_view.valid && !src_view.mcast && src_view.dest == held_out));
+
+  issue_busy_kept :
+  assert property (@(posedge clk) !watched_issue ||
+                   (watched_busy == (in_view.valid && in_view.mcast) &&
+                    (!watched_busy || in_view.tclass == watched_busy_class)));
+
+  issue_claim_kept :
+  assert property (@(posedge clk) !watched_issue ||
+                   (watched_claim == (out_view.valid && out_view.mcast) &&
+                    (!watched_claim || (out_view.src == watched_src &&
+                                        out_view.tclass == watched_claim_class))));
+
+  issue_maximal :
+  assert property (@(posedge clk) !watched_issue || !watched_req || in_view.valid ||
+                   out_view.valid);
+
+  issue_after_multicast :
+  assert property (@(posedge clk) !watched_issue || (early_seen && late_seen));
+
+  // Every snapshot issues in order within the budget, and nothing else issues
+  issue_within_budget :
+  assert property (@(posedge clk) !rst_n || !tracking || 32'(age) < LATENCY_MAX);
+
+  issue_follows_snapshot :
+  assert property (@(posedge clk) !rst_n || !issue.valid || issue_open != '0);
+
+  issue_idle_empty :
+  assert property (@(posedge clk) !rst_n || issue.valid ||
+                   (issue.by_input == '0 && issue.by_output == '0));
+
+  flight_bounded :
+  assert property (@(posedge clk) !rst_n || 32'(issue_open) <= MAX_INFLIGHT);
+
+  // The proof is not vacuous: a watched issue with a matched pair, and one
+  // with a multicast claim at the watched output
+  cover_pair_issued :
+  cover property (@(posedge clk) watched_issue && pair_matched);
+
+  cover_claim_issued :
+  cover property (@(posedge clk) watched_issue && watched_claim && watched_busy);
+
+endmodule

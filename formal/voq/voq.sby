@@ -1,0 +1,43 @@
+[tasks]
+pdr
+bmc
+cover
+
+[options]
+pdr: mode prove
+bmc: mode bmc
+bmc: depth 40
+cover: mode cover
+cover: depth 30
+
+[engines]
+pdr: abc pdr
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -D MCQ_NUM_PORTS=4 -f voq.f --top mcq_voq_formal
+prep -top mcq_voq_formal
+
+[files]
+voq.f
+../../rtl/pkg/mcq_pkg.sv
+../../rtl/if/mcq_cfg_if.sv
+../../rtl/if/mcq_snapshot_if.sv
+../../rtl/if/mcq_sched_count_if.sv
+../../rtl/if/mcq_bp_if.sv
+../../rtl/if/mcq_mcast_if.sv
+../../rtl/if/mcq_issue_if.sv
+../../rtl/common/mcq_rr_pick.sv
+../../rtl/sched/mcq_match_arbiter.sv
+../../rtl/sched/mcq_match_iter.sv
+../../rtl/sched/mcq_match_complete.sv
+../../rtl/sched/mcq_match_store.sv
+../../rtl/sched/mcq_match_state.sv
+../../rtl/sched/mcq_match_issue.sv
+../../rtl/sched/mcq_request_agg_pair.sv
+../../rtl/sched/mcq_request_agg_row.sv
+../../rtl/sched/mcq_request_agg.sv
+../../rtl/top/mcq_slot_timer.sv
+../../rtl/sched/mcq_match_engine.sv
+mcq_voq_formal.sv

@@ -1,0 +1,8 @@
+bind mcq_request_agg mcq_voq_cells_chk u_voq_cells_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .inc_valid     (inc_valid),
+    .inc_voq       (inc_voq),
+    .issue_valid   (issue.valid),
+    .issue_by_input(issue.by_input)
+);

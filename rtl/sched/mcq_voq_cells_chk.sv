@@ -1,0 +1,65 @@
+// Cells of every VOQ against the matches that take them, counted here from
+// the buffers' increments and the issued matchings alone. An issue may only
+// take a cell counted before its own cycle, so a VOQ holding one cell is never
+// matched twice, whichever matchings of a slot request it.
+module mcq_voq_cells_chk
+  import mcq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic      [NUM_PORTS-1:0] inc_valid,
+    input voq_t      [NUM_PORTS-1:0] inc_voq,
+    input logic                      issue_valid,
+    input issue_in_t [NUM_PORTS-1:0] issue_by_input
+);
+
+  typedef logic [IB_COUNT_W-1:0] cells_t;
+
+  typedef struct packed {
+    logic  found;
+    port_t input_port;
+    voq_t  voq;
+  } where_t;
+
+  cells_t [NUM_PORTS-1:0][NUM_VOQ-1:0] cells;
+  logic   [NUM_PORTS-1:0]              take;
+  voq_t   [NUM_PORTS-1:0]              take_voq;
+  where_t                              overdrawn;
+
+  always_comb begin
+    overdrawn = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      take[i] = issue_valid && issue_by_input[i].valid && !issue_by_input[i].mcast;
+      take_voq[i] = voq_index(issue_by_input[i].dest, issue_by_input[i].tclass);
+      if (take[i] && cells[i][take_voq[i]] == '0 && !overdrawn.found) begin
+        overdrawn = '{1'b1, port_t'(i), take_voq[i]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cells <= '0;
+    end else begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int q = 0; q < NUM_VOQ; q++) begin
+          cells[i][q] <= cells[i][q] + cells_t'(inc_valid[i] && inc_voq[i] == voq_t'(q)) -
+              cells_t'(take[i] && take_voq[i] == voq_t'(q));
+        end
+      end
+    end
+  end
+
+  issue_takes_counted_cell :
+  assert property (@(posedge clk) disable iff (!rst_n) !overdrawn.found)
+  else
+    $error(
+        "mcq_request_agg: input %0d matched VOQ %0d (output %0d class %0d) with no cell counted",
+        overdrawn.input_port,
+        overdrawn.voq,
+        overdrawn.voq[VOQ_W-1:CLASS_W],
+        overdrawn.voq[CLASS_W-1:0]
+    );
+
+endmodule
