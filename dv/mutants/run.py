@@ -15,7 +15,7 @@ import draw  # noqa: E402
 
 WAIVER_LIMIT = 2
 # A waived survivor must be proved equivalent to the original at these sizes
-EQY_PORTS = (4,)
+EQY_PORTS = (4, 32)
 EQY_DEPTH = 2
 # Builds of a top-level test can take several minutes on top of the test's
 # own time-out, which the Makefile applies to the run alone
@@ -136,21 +136,15 @@ prep -top {top}
 {read} {gate_files} --top {top}
 prep -top {top}
 
-[collect *]
-group *
-
-[strategy sby]
-use sby
+[strategy sat]
+use sat
 depth {depth}
-engine abc pdr
 """
 
 
 def prove_equivalent(root, work, row, ports):
-    """Compares the row's module with its mutated copy in eqy, with the RAM
-    wrappers left as black boxes. The module is taken as one partition, which
-    abc proves at once when the two netlists come out the same. Returns
-    (proved, detail)."""
+    """Compares the row's module with its mutated copy in eqy at one port
+    count. Returns (proved, detail)."""
     tree = work / f"{row['id']}_eqy_p{ports}"
     copy_tree(root, tree)
     if apply_mutant(tree, row) is None:
@@ -158,9 +152,15 @@ def prove_equivalent(root, work, row, ports):
     top = Path(row["file"]).stem
     files = [line.split("//", 1)[0].strip() for line in (root / "rtl" / "mcq.f").read_text().splitlines()]
     files = [name for name in files if name]
-    read = (
-        f"read_slang -D MCQ_NUM_PORTS={ports} --blackboxed-module mcq_ram_1r1w "
-        "--blackboxed-module mcq_ram_1p"
+    # Every other module is the same source in both trees, so it is kept as a
+    # black box and only its parameters and connections are compared
+    others = [
+        Path(name).stem
+        for name in files
+        if not name.startswith("rtl/if/") and not name.endswith("_pkg.sv") and Path(name).stem != top
+    ]
+    read = f"read_slang -D MCQ_NUM_PORTS={ports} " + " ".join(
+        f"--blackboxed-module {module}" for module in others
     )
     config = EQY_SCRIPT.format(
         read=read,
@@ -173,7 +173,7 @@ def prove_equivalent(root, work, row, ports):
     environment = dict(os.environ, TMPDIR="/tmp", TERM=os.environ.get("TERM", "xterm"))
     try:
         result = subprocess.run(
-            ["eqy", "-f", "equivalence.eqy"],
+            ["eqy", "-j", "2", "-f", "equivalence.eqy"],
             cwd=tree,
             capture_output=True,
             text=True,

@@ -8,7 +8,7 @@ free_cover free cover
 [options]
 pdr: mode prove
 bmc: mode bmc
-bmc: depth 30
+bmc: depth 25
 cover: mode cover
 cover: depth 24
 

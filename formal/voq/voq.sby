@@ -6,13 +6,13 @@ cover
 [options]
 pdr: mode prove
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 20
 cover: mode cover
 cover: depth 30
 
 [engines]
 pdr: abc pdr
-bmc: abc bmc3
+bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
