@@ -8,32 +8,32 @@
 module mcq_match_formal
   import mcq_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    input logic watch,
+    input logic  clk,
+    input logic  rst_n,
+    input logic  watch,
     input port_t watch_in,
     input port_t watch_out,
 
     // Request aggregation side
-    input logic                                                snap_valid,
-    input logic         [NUM_PORTS-1:0][NUM_PORTS-1:0]         req,
-    input class_t       [NUM_PORTS-1:0][NUM_PORTS-1:0]         req_class,
-    input level_t       [NUM_PORTS-1:0][NUM_PORTS-1:0]         req_level,
-    input sched_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0]         req_count,
-    input global_cfg_t                                         glb,
-    input class_cfg_t   [NUM_CLASSES-1:0]                      cls,
-    input port_cfg_t    [NUM_PORTS-1:0]                        port,
-    input port_mask_t                                          port_up,
+    input logic                                          snap_valid,
+    input logic         [  NUM_PORTS-1:0][NUM_PORTS-1:0] req,
+    input class_t       [  NUM_PORTS-1:0][NUM_PORTS-1:0] req_class,
+    input level_t       [  NUM_PORTS-1:0][NUM_PORTS-1:0] req_level,
+    input sched_count_t [  NUM_PORTS-1:0][NUM_PORTS-1:0] req_count,
+    input global_cfg_t                                   glb,
+    input class_cfg_t   [NUM_CLASSES-1:0]                cls,
+    input port_cfg_t    [  NUM_PORTS-1:0]                port,
+    input port_mask_t                                    port_up,
 
     // Multicast scheduler side
-    input port_mask_t                  early_in_busy,
-    input port_mask_t                  early_out_claim,
-    input port_t      [NUM_PORTS-1:0]  early_out_src,
-    input class_t     [NUM_PORTS-1:0]  early_out_class,
-    input port_mask_t                  late_in_busy,
-    input port_mask_t                  late_out_claim,
-    input port_t      [NUM_PORTS-1:0]  late_out_src,
-    input class_t     [NUM_PORTS-1:0]  late_out_class
+    input port_mask_t                 early_in_busy,
+    input port_mask_t                 early_out_claim,
+    input port_t      [NUM_PORTS-1:0] early_out_src,
+    input class_t     [NUM_PORTS-1:0] early_out_class,
+    input port_mask_t                 late_in_busy,
+    input port_mask_t                 late_out_claim,
+    input port_t      [NUM_PORTS-1:0] late_out_src,
+    input class_t     [NUM_PORTS-1:0] late_out_class
 );
 
   // Snapshot to issue, from the architecture's matching engine budget
@@ -48,10 +48,10 @@ module mcq_match_formal
 
   phase_t phase;
 
-  assign cfg.glb     = glb;
-  assign cfg.cls     = cls;
-  assign cfg.port    = port;
-  assign cfg.port_up = port_up;
+  assign cfg.glb             = glb;
+  assign cfg.cls             = cls;
+  assign cfg.port            = port;
+  assign cfg.port_up         = port_up;
 
   assign snapshot.snap_valid = snap_valid;
   assign snapshot.req        = req;
@@ -225,30 +225,30 @@ module mcq_match_formal
   assume property (@(posedge clk) !started || (watch_in == held_in && watch_out == held_out));
 
   // The watched matching
-  logic                    tracking;
-  logic   [FLIGHT_W-1:0]   issue_ahead;
-  logic   [FLIGHT_W-1:0]   early_ahead;
-  logic   [FLIGHT_W-1:0]   late_ahead;
-  logic                    early_seen;
-  logic                    late_seen;
-  logic   [   AGE_W-1:0]   age;
-  logic                    watched_req;
-  class_t                  watched_class;
-  logic                    watched_busy;
-  class_t                  watched_busy_class;
-  logic                    watched_claim;
-  port_t                   watched_src;
-  class_t                  watched_claim_class;
-  logic                    watched_early;
-  logic                    watched_late;
-  logic                    watched_issue;
-  logic                    capture;
-  logic                    late_busy_now;
-  class_t                  late_class_now;
+  logic                  tracking;
+  logic   [FLIGHT_W-1:0] issue_ahead;
+  logic   [FLIGHT_W-1:0] early_ahead;
+  logic   [FLIGHT_W-1:0] late_ahead;
+  logic                  early_seen;
+  logic                  late_seen;
+  logic   [   AGE_W-1:0] age;
+  logic                  watched_req;
+  class_t                watched_class;
+  logic                  watched_busy;
+  class_t                watched_busy_class;
+  logic                  watched_claim;
+  port_t                 watched_src;
+  class_t                watched_claim_class;
+  logic                  watched_early;
+  logic                  watched_late;
+  logic                  watched_issue;
+  logic                  capture;
+  logic                  late_busy_now;
+  class_t                late_class_now;
 
-  assign capture       = !tracking && take && watch;
+  assign capture = !tracking && take && watch;
   assign watched_early = rst_n && tracking && mcast.early_valid && !early_seen && early_ahead == '0;
-  assign watched_late  = rst_n && tracking && mcast.late_valid && !late_seen && late_ahead == '0;
+  assign watched_late = rst_n && tracking && mcast.late_valid && !late_seen && late_ahead == '0;
   assign watched_issue = rst_n && tracking && issue.valid && issue_ahead == '0;
 
   always_ff @(posedge clk) begin
@@ -314,9 +314,9 @@ module mcq_match_formal
       watched_claim <= 1'b0;
     end
     if (watched_early) begin
-      watched_busy  <= mcast.early_in_busy[held_in];
+      watched_busy <= mcast.early_in_busy[held_in];
       watched_claim <= mcast.early_out_claim[held_out];
-      watched_src   <= mcast.early_out_src[held_out];
+      watched_src <= mcast.early_out_src[held_out];
       watched_claim_class <= mcast.early_out_class[held_out];
       for (int unsigned j = 0; j < NUM_PORTS; j++) begin
         if (mcast.early_out_claim[j] && mcast.early_out_src[j] == held_in) begin

@@ -15,12 +15,12 @@ module mcq_voq_formal
     input port_t  watch_out,
     input class_t watch_class,
 
-    input logic        [NUM_PORTS-1:0]   inc_valid,
-    input voq_t        [NUM_PORTS-1:0]   inc_voq,
-    input class_mask_t [NUM_PORTS-1:0]   bp,
+    input logic        [  NUM_PORTS-1:0] inc_valid,
+    input voq_t        [  NUM_PORTS-1:0] inc_voq,
+    input class_mask_t [  NUM_PORTS-1:0] bp,
     input global_cfg_t                   glb,
     input class_cfg_t  [NUM_CLASSES-1:0] cls,
-    input port_cfg_t   [NUM_PORTS-1:0]   port,
+    input port_cfg_t   [  NUM_PORTS-1:0] port,
     input port_mask_t                    port_up
 );
 
@@ -41,9 +41,9 @@ module mcq_voq_formal
   assign cfg.port_up = port_up;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assign count[p].inc_valid  = inc_valid[p];
-    assign count[p].inc_voq    = inc_voq[p];
-    assign backpressure[p].bp  = bp[p];
+    assign count[p].inc_valid = inc_valid[p];
+    assign count[p].inc_voq   = inc_voq[p];
+    assign backpressure[p].bp = bp[p];
   end
 
   // Unicast only: the multicast scheduler claims nothing

@@ -19,26 +19,26 @@ module mcq_csr_short_reset_tb;
   localparam logic [APB_ADDR_W-1:0] CLASS_COUNTER_BASE = 16'h4000;
   localparam logic [APB_ADDR_W-1:0] PORT_COUNTER_BASE = 16'h8000;
 
-  logic                                clk;
-  logic                                core_rst_n;
-  logic                                csr_rst_n;
-  logic              [ APB_ADDR_W-1:0] paddr;
-  logic                                psel;
-  logic                                penable;
-  logic                                pwrite;
-  logic              [ APB_DATA_W-1:0] pwdata;
-  logic              [            3:0] pstrb;
-  logic              [            2:0] pprot;
-  logic              [ APB_DATA_W-1:0] prdata;
-  logic                                pready;
-  logic                                pslverr;
-  logic                                irq;
+  logic                               clk;
+  logic                               core_rst_n;
+  logic                               csr_rst_n;
+  logic              [APB_ADDR_W-1:0] paddr;
+  logic                               psel;
+  logic                               penable;
+  logic                               pwrite;
+  logic              [APB_DATA_W-1:0] pwdata;
+  logic              [           3:0] pstrb;
+  logic              [           2:0] pprot;
+  logic              [APB_DATA_W-1:0] prdata;
+  logic                               pready;
+  logic                               pslverr;
+  logic                               irq;
 
-  ingress_events_t   [  NUM_PORTS-1:0] ev_ingress;
-  admission_events_t [  NUM_PORTS-1:0] ev_admission;
-  buffer_events_t    [  NUM_PORTS-1:0] ev_buffer;
-  oq_events_t        [  NUM_PORTS-1:0] ev_oq;
-  egress_events_t    [  NUM_PORTS-1:0] ev_egress;
+  ingress_events_t   [ NUM_PORTS-1:0] ev_ingress;
+  admission_events_t [ NUM_PORTS-1:0] ev_admission;
+  buffer_events_t    [ NUM_PORTS-1:0] ev_buffer;
+  oq_events_t        [ NUM_PORTS-1:0] ev_oq;
+  egress_events_t    [ NUM_PORTS-1:0] ev_egress;
 
   mcq_cfg_if cfg ();
   mcq_event_if events[NUM_PORTS] ();
@@ -81,8 +81,8 @@ module mcq_csr_short_reset_tb;
   bit              events_on;
 
   // Model counts since the last register reset
-  longint unsigned class_count[NUM_PORTS][NUM_CLASSES][KINDS];
-  longint unsigned port_count [NUM_PORTS][KINDS];
+  longint unsigned class_count   [NUM_PORTS][NUM_CLASSES] [KINDS];
+  longint unsigned port_count    [NUM_PORTS][      KINDS];
 
   function automatic void fail(string message);
     errors++;
@@ -218,8 +218,8 @@ module mcq_csr_short_reset_tb;
     penable = 1'b0;
   endtask
 
-  task automatic check_counter(input logic [APB_ADDR_W-1:0] address, input longint unsigned expected,
-                               input string what);
+  task automatic check_counter(input logic [APB_ADDR_W-1:0] address,
+                               input longint unsigned expected, input string what);
     logic [APB_DATA_W-1:0] low;
     logic [APB_DATA_W-1:0] high;
     logic                  error;
@@ -249,8 +249,8 @@ module mcq_csr_short_reset_tb;
         end
       end
       for (int k = 0; k < KINDS; k++) begin
-        check_counter(PORT_COUNTER_BASE + APB_ADDR_W'(8 * (8 * p + k)), port_count[p][k],
-                      $sformatf("port %0d counter %0d", p, k));
+        check_counter(PORT_COUNTER_BASE + APB_ADDR_W'(8 * (8 * p + k)), port_count[p][k], $sformatf(
+                      "port %0d counter %0d", p, k));
       end
     end
   endtask
