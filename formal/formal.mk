@@ -15,15 +15,15 @@ formal-$(1):
 	@mkdir -p $(BUILD)/formal
 	@rm -f $(BUILD)/formal/$(1).result
 	@echo "FORMAL $(1)"
-	@start=$$$$(date +%s); \
+	@start=$$$$(date +%s); rc=0; \
 	( cd formal/$(call formal_folder,$(1)) && TMPDIR=/tmp TERM=xterm \
 	  timeout --kill-after=10 $(FORMAL_TIMEOUT) sby -f -d $(CURDIR)/$(BUILD)/formal/$(1) \
-	  $(call formal_folder,$(1)).sby $(call formal_task,$(1)) ) > $(BUILD)/formal/$(1).log 2>&1; \
-	rc=$$$$?; elapsed=$$$$(( $$$$(date +%s) - start )); \
+	  $(call formal_folder,$(1)).sby $(call formal_task,$(1)) ) > $(BUILD)/formal/$(1).log 2>&1 || rc=$$$$?; \
+	elapsed=$$$$(( $$$$(date +%s) - start )); \
 	if [ $$$$rc -eq 0 ] && grep -q "DONE (PASS" $(BUILD)/formal/$(1).log; then \
 	  echo "PASS $(1) $$$${elapsed}s" | tee $(BUILD)/formal/$(1).result; \
 	else \
-	  grep -E "summary|Assert failed|ERROR" $(BUILD)/formal/$(1).log | tail -8; \
+	  grep -E "summary|Assert failed|ERROR" $(BUILD)/formal/$(1).log | tail -8 || true; \
 	  echo "FAIL $(1) rc $$$$rc after $$$${elapsed}s, log in $(BUILD)/formal/$(1).log" | \
 	    tee $(BUILD)/formal/$(1).result; \
 	  exit 1; \

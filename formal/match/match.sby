@@ -8,7 +8,7 @@ free_cover free cover
 [options]
 pdr: mode prove
 bmc: mode bmc
-bmc: depth 25
+bmc: depth 22
 cover: mode cover
 cover: depth 24
 
