@@ -297,9 +297,10 @@ Credits and port_up
 -------------------
 
 ``port_up`` is high when the port is enabled in ``PORT_CTRL``, the core is out
-of reset, and ``port_up`` has been low for at least ``PORT_UP_MIN`` cycles
-since it last fell (time in reset counts). It falls at once when the port is
-disabled or ``rst_n`` is asserted. ``PORT_UP_MIN`` must be set above the round
+of reset, no disable sequence of the port is under way (see "Port disable"),
+and ``port_up`` has been low for at least ``PORT_UP_MIN`` cycles since it last
+fell (time in reset counts). It falls at once when the port is disabled or
+``rst_n`` is asserted. ``PORT_UP_MIN`` must be set above the round
 trip of the link, including its SerDes and PCS, so that no cell or credit sent
 before the fall arrives after the rise.
 
@@ -360,21 +361,75 @@ enabled port raises ``port_up`` and advertises its credits again, as above.
 
 ``preset_n`` alone returns every register and counter to its reset value.
 Because ``PORT_CTRL.ENABLE`` resets to zero, every ``port_up`` falls, and the
-switch treats each port as disabled. While ``preset_n`` is asserted the APB
-slave holds ``pready`` low, so no transfer completes. A transfer that is
-pending when the reset ends completes normally.
+switch treats each port as disabled: when the reset ends, every port runs the
+disable sequence below, and the cells it discards are counted in
+``FLUSH_DROPS`` from zero. While ``preset_n`` is asserted the APB slave holds
+``pready`` low, so no transfer completes. A transfer that is pending when the
+reset ends completes normally.
+
+A core reset during a disable sequence ends the sequence at once, because the
+reset empties every queue itself. Nothing it empties is counted.
 
 Port disable
 ------------
 
-Clearing ``PORT_CTRL.ENABLE`` of port ``p`` lowers its ``port_up`` at once and
-removes ``p`` from scheduling as an input and as an output. Matchings already
-in flight complete. The cells still queued at input ``p``, the cells queued at
-other inputs for output ``p`` and the cells in output queue ``p`` are then
-discarded and counted in ``FLUSH_DROPS`` of the port and class where they
-were stored, lossless credits are returned to other inputs' senders for their
-discarded cells, and ``PORT_STATUS`` reports the port disabled. Enabling the
-port starts it empty.
+Clearing ``PORT_CTRL.ENABLE`` of port ``p`` starts the disable sequence of
+``p``. Its steps run in order, each after the one before has finished:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 40
+
+   * - Step
+     - What happens
+     - Length
+   * - 1
+     - ``port_up`` of ``p`` falls on the cycle after the write completes. From
+       then on cells that start at input ``p`` are dropped as
+       ``DISABLED_DROPS``, cells for output ``p`` that start at other inputs
+       are dropped as ``NODEST_DROPS``, and no new matching takes ``p`` as an
+       input or as an output.
+     - one cycle
+   * - 2
+     - Drain. Matchings already in flight issue and their cells land in the
+       output queues.
+     - exactly ``FLUSH_DRAIN_CYCLES`` cycles (29)
+   * - 3
+     - Flush. Output queue ``p`` discards every cell it holds. The input
+       buffers discard the cells queued at input ``p`` and the cells queued at
+       other inputs for output ``p``, and return lossless credits for the
+       latter to their senders. Each discarded cell is counted once in
+       ``FLUSH_DROPS`` of the port and class where it was stored.
+     - output queue: at most one cycle per cell of its fullest class, plus a
+       few cycles of handshake
+   * - 4
+     - ``PORT_STATUS.DISABLED`` of ``p`` is set.
+     -
+
+``FLUSH_DRAIN_CYCLES`` covers the mask latency (2 cycles), the longest
+matching (16 cycles), the read-out and crossbar (5 cycles) and the four beats
+of a cell, plus two cycles of margin. A cell that output queue ``p`` has
+started to send is handled by the transmit side as in "Credits and port_up":
+if its first beat left before ``port_up`` fell it completes, and otherwise it
+is discarded and counted in ``FLUSH_DROPS`` of ``p`` and its class. When
+``PORT_STATUS.DISABLED`` reads one, every flush drop of the sequence has been
+counted, so a counter read started after that includes them all.
+
+Setting ``PORT_CTRL.ENABLE`` again during the sequence does not shorten it.
+The port comes back up only from step 4, once it is enabled and ``port_up``
+has been low for ``PORT_UP_MIN`` cycles in all, so an enable never meets a
+half-flushed port. Clearing ``ENABLE`` again during the sequence has no further
+effect. Enabling the port starts it empty, with its transmit credits loaded
+from ``TX_CREDITS`` and its lossless credits advertised as under "Credits and
+port_up".
+
+.. note::
+
+   The input-buffer part of step 3 is not built yet. The input buffers answer
+   the flush request at once and discard nothing, so cells queued at input
+   ``p`` and cells at other inputs for output ``p`` stay queued while ``p``
+   is down and are sent after ``p`` is enabled again. The output-queue part,
+   the transmit side and the counting are built.
 
 Ordering
 --------
@@ -489,7 +544,96 @@ Global registers
 set. The causes are bit 0 ``PROTOCOL_ERROR`` (a lossless overrun
 on any port), bit 1 ``TX_CREDIT_ERROR``, bit 2 ``CONFIG_ERROR`` (set when
 ``RESERVE_OVERCOMMIT`` becomes one), bit 3 ``ECC_UNCORRECTABLE`` and bit 4
-``ECC_CORRECTED``. Addresses 0x0040 to 0x00FF are reserved for the error logs.
+``ECC_CORRECTED``. Addresses 0x0070 to 0x00FF are reserved.
+
+Error logs
+~~~~~~~~~~
+
+Six logs keep the first memory error of each kind. Log ``n`` has its status
+at 0x0040 + 8 × ``n`` and its location at 0x0044 + 8 × ``n``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - n
+     - Kind
+   * - 0
+     - input buffer, cell data, corrected
+   * - 1
+     - input buffer, cell data, uncorrectable
+   * - 2
+     - input buffer, pointer, corrected
+   * - 3
+     - input buffer, pointer, uncorrectable
+   * - 4
+     - output queue, cell data, corrected
+   * - 5
+     - output queue, cell data, uncorrectable
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Reset
+     - Meaning
+   * - 0x0
+     - ``ECC_LOG_STATUS``
+     - [0] W1C ``VALID``
+     - 0
+     - the log holds an error; writing one clears the whole log
+   * -
+     -
+     - [1] RO ``OVERFLOW``
+     - 0
+     - a later error of this kind found the log full
+   * -
+     -
+     - [12:8] RO ``PORT``
+     - 0
+     - port whose input buffer or output queue found the error
+   * - 0x4
+     - ``ECC_LOG_LOCATION``
+     - [9:0] RO ``ADDRESS``
+     - 0
+     - cell address for data, pointer RAM word for pointers
+   * -
+     -
+     - [13:12] RO ``BEAT``
+     - 0
+     - beat of the cell for data; for pointers 0 the free list, 1 the next
+       pointers
+   * -
+     -
+     - [18:16] RO ``LANE``
+     - 0
+     - 64-bit lane of the beat for data, zero for pointers
+   * -
+     -
+     - [31:24] RO ``SYNDROME``
+     - 0
+     - overall parity in the top bit above the Hamming syndrome
+
+A log takes an error only while ``VALID`` is zero, and the error sets
+``VALID`` with its port and location. Any further error of the kind sets
+``OVERFLOW``. When several ports report an error of one kind in the same
+cycle, the lowest port number is logged and ``OVERFLOW`` is set. A write of
+one to ``VALID`` clears ``VALID``, ``OVERFLOW`` and the fields, and an error in
+the cycle of the clear is logged as the first after it.
+
+An error is one read of a beat (data) or of a pointer in which some lane was
+wrong, the same unit that ``ECC_CORRECTED`` counts. The log records the first
+failing lane, an uncorrectable lane before a corrected one, and a read with
+both is logged only as uncorrectable. The logs raise no interrupt of their
+own: ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` in ``IRQ_STATUS`` are set by
+every error, logged or not.
+
+.. note::
+
+   The input buffer does not report error locations yet, so logs 0 to 3 record
+   the port of each error with a zero location.
+
 
 Class registers
 ~~~~~~~~~~~~~~~
@@ -566,9 +710,10 @@ Port ``p`` has its registers at 0x0800 + 0x20 × ``p``.
      - mapped class of each header class (identity at reset)
    * - 0x0C
      - ``PORT_STATUS``
-     - [0] RO ``PORT_UP``, [1] RO ``ENABLED``
-     - 0
-     - ``port_up`` and the configured enable
+     - [0] RO ``PORT_UP``, [1] RO ``ENABLED``, [2] RO ``DISABLED``
+     - 0, 0, 0
+     - ``port_up``, the configured enable, and the port down with no disable
+       sequence under way
 
 Counters
 ~~~~~~~~
@@ -608,7 +753,8 @@ Counter ``k`` of port ``p`` and class ``c`` is at 0x4000 + 8 × (64 × ``p`` +
      - cells dropped for a quarantined queue
    * - 5
      - ``FLUSH_DROPS``
-     - cells discarded by a port disable
+     - cells discarded by a port disable, at input ``p``, in output queue
+       ``p``, or on the transmit side of ``p``
    * - 6
      - ``OQ_POISON_DROPS``
      - cells with an uncorrectable error dropped at output ``p``

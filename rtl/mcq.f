@@ -8,6 +8,7 @@ rtl/if/mcq_bp_if.sv
 rtl/if/mcq_cell_if.sv
 rtl/if/mcq_cfg_if.sv
 rtl/if/mcq_event_if.sv
+rtl/if/mcq_flush_if.sv
 rtl/if/mcq_issue_if.sv
 rtl/if/mcq_mcast_if.sv
 rtl/if/mcq_mcast_head_if.sv
@@ -51,6 +52,7 @@ rtl/csr/mcq_csr_acc.sv
 rtl/csr/mcq_csr_acc_count.sv
 rtl/csr/mcq_csr_apb.sv
 rtl/csr/mcq_csr_counters.sv
+rtl/csr/mcq_csr_ecc_log.sv
 rtl/csr/mcq_csr_port_state.sv
 rtl/csr/mcq_csr_regs.sv
 rtl/top/mcq_slot_timer.sv

@@ -20,9 +20,42 @@
 #define MCQ_IRQ_STATUS 0x0020u
 #define MCQ_IRQ_ENABLE 0x0024u
 
-/* Reserved for the error logs; reads and writes get an APB error */
-#define MCQ_ERROR_LOG_FIRST 0x0040u
-#define MCQ_ERROR_LOG_LAST 0x00FCu
+/* Error logs: status and location of log n, n from 0 to 5 */
+#define MCQ_ECC_LOG_BASE 0x0040u
+#define MCQ_ECC_LOG_STRIDE 0x08u
+#define MCQ_ECC_LOG_COUNT 6u
+#define MCQ_ECC_LOG_STATUS(n) (MCQ_ECC_LOG_BASE + MCQ_ECC_LOG_STRIDE * (uint32_t)(n))
+#define MCQ_ECC_LOG_LOCATION(n) (MCQ_ECC_LOG_STATUS(n) + 0x04u)
+
+#define MCQ_ECC_LOG_IB_DATA_CORRECTED 0u
+#define MCQ_ECC_LOG_IB_DATA_UNCORRECTABLE 1u
+#define MCQ_ECC_LOG_IB_PTR_CORRECTED 2u
+#define MCQ_ECC_LOG_IB_PTR_UNCORRECTABLE 3u
+#define MCQ_ECC_LOG_OQ_DATA_CORRECTED 4u
+#define MCQ_ECC_LOG_OQ_DATA_UNCORRECTABLE 5u
+
+/* VALID is write 1 to clear and clears the whole log */
+#define MCQ_ECC_LOG_STATUS_VALID 0x00000001u
+#define MCQ_ECC_LOG_STATUS_OVERFLOW 0x00000002u
+#define MCQ_ECC_LOG_STATUS_PORT_SHIFT 8u
+#define MCQ_ECC_LOG_STATUS_PORT_MASK 0x00001F00u
+
+#define MCQ_ECC_LOG_LOCATION_ADDRESS_SHIFT 0u
+#define MCQ_ECC_LOG_LOCATION_ADDRESS_MASK 0x000003FFu
+#define MCQ_ECC_LOG_LOCATION_BEAT_SHIFT 12u
+#define MCQ_ECC_LOG_LOCATION_BEAT_MASK 0x00003000u
+#define MCQ_ECC_LOG_LOCATION_LANE_SHIFT 16u
+#define MCQ_ECC_LOG_LOCATION_LANE_MASK 0x00070000u
+#define MCQ_ECC_LOG_LOCATION_SYNDROME_SHIFT 24u
+#define MCQ_ECC_LOG_LOCATION_SYNDROME_MASK 0xFF000000u
+
+/* BEAT of a pointer error names the pointer RAM */
+#define MCQ_ECC_LOG_RAM_FREE_LIST 0u
+#define MCQ_ECC_LOG_RAM_LINK 1u
+
+/* Reserved; reads and writes get an APB error */
+#define MCQ_RESERVED_FIRST 0x0070u
+#define MCQ_RESERVED_LAST 0x00FCu
 
 #define MCQ_ID_VALUE 0x4D435131u
 
@@ -120,6 +153,7 @@
 
 #define MCQ_PORT_STATUS_PORT_UP 0x00000001u
 #define MCQ_PORT_STATUS_ENABLED 0x00000002u
+#define MCQ_PORT_STATUS_DISABLED 0x00000004u
 
 /* Counters are 48 bits and take eight bytes. Read the low word first: that
  * read copies bits [47:32] into a holding register, which a read of any high

@@ -27,7 +27,8 @@ module mcq_csr
     output logic irq,
 
     mcq_cfg_if.csr   cfg,
-    mcq_event_if.csr events[NUM_PORTS]
+    mcq_event_if.csr events[NUM_PORTS],
+    mcq_flush_if.csr flush [NUM_PORTS]
 );
 
   logic                                req_valid;
@@ -61,8 +62,22 @@ module mcq_csr
   class_cfg_t        [NUM_CLASSES-1:0] cls;
   port_cfg_t         [  NUM_PORTS-1:0] port;
   port_mask_t                          port_up;
+  port_mask_t                          port_down;
+  port_mask_t                          flush_request;
+  port_mask_t                          flush_all_done;
+  port_mask_t                          flush_any_done;
+  port_mask_t  [  NUM_PORTS-1:0]       buffer_done;
+  port_mask_t                          oq_done;
   logic                                core_rst_n_q;
   logic                                core_reset_start;
+
+  port_mask_t  [   ECC_LOGS-1:0]       ecc_log_error;
+  ecc_where_t  [   ECC_LOGS-1:0][NUM_PORTS-1:0] ecc_log_where;
+  logic        [   ECC_LOGS-1:0]       ecc_log_valid;
+  logic        [   ECC_LOGS-1:0]       ecc_log_overflow;
+  port_t       [   ECC_LOGS-1:0]       ecc_log_port;
+  ecc_where_t  [   ECC_LOGS-1:0]       ecc_log_location;
+  logic        [   ECC_LOGS-1:0]       ecc_log_clear;
 
   assign unused_pprot = pprot;
 
@@ -119,6 +134,38 @@ module mcq_csr
         oq_q[p].ecc_uncorrected;
     assign ecc_corrected[p] = buffer_q[p].ecc_corrected || buffer_q[p].ptr_corrected ||
         oq_q[p].ecc_corrected;
+
+    // A read with an uncorrectable lane is logged only as uncorrectable
+    assign ecc_log_error[ECC_LOG_IB_DATA_CORRECTED][p] = buffer_q[p].ecc_corrected &&
+        !buffer_q[p].ecc_uncorrected;
+    assign ecc_log_error[ECC_LOG_IB_DATA_UNCORRECTABLE][p] = buffer_q[p].ecc_uncorrected;
+    assign ecc_log_error[ECC_LOG_IB_PTR_CORRECTED][p] = buffer_q[p].ptr_corrected &&
+        !buffer_q[p].ptr_uncorrected;
+    assign ecc_log_error[ECC_LOG_IB_PTR_UNCORRECTABLE][p] = buffer_q[p].ptr_uncorrected;
+    assign ecc_log_error[ECC_LOG_OQ_DATA_CORRECTED][p] = oq_q[p].ecc_corrected &&
+        !oq_q[p].ecc_uncorrected;
+    assign ecc_log_error[ECC_LOG_OQ_DATA_UNCORRECTABLE][p] = oq_q[p].ecc_uncorrected;
+    assign ecc_log_where[ECC_LOG_IB_DATA_CORRECTED][p] = buffer_q[p].ecc_where;
+    assign ecc_log_where[ECC_LOG_IB_DATA_UNCORRECTABLE][p] = buffer_q[p].ecc_where;
+    assign ecc_log_where[ECC_LOG_IB_PTR_CORRECTED][p] = buffer_q[p].ptr_where;
+    assign ecc_log_where[ECC_LOG_IB_PTR_UNCORRECTABLE][p] = buffer_q[p].ptr_where;
+    assign ecc_log_where[ECC_LOG_OQ_DATA_CORRECTED][p] = oq_q[p].ecc_where;
+    assign ecc_log_where[ECC_LOG_OQ_DATA_UNCORRECTABLE][p] = oq_q[p].ecc_where;
+  end
+
+  // Error logs
+  for (genvar n = 0; n < ECC_LOGS; n++) begin : g_ecc_log
+    mcq_csr_ecc_log u_ecc_log (
+        .clk     (clk),
+        .rst_n   (csr_rst_n),
+        .error   (ecc_log_error[n]),
+        .where   (ecc_log_where[n]),
+        .clear   (ecc_log_clear[n]),
+        .valid   (ecc_log_valid[n]),
+        .overflow(ecc_log_overflow[n]),
+        .port    (ecc_log_port[n]),
+        .location(ecc_log_location[n])
+    );
   end
 
   // Registers and interrupts
@@ -139,6 +186,12 @@ module mcq_csr
       .ecc_uncorrectable(|ecc_uncorrectable),
       .ecc_corrected    (|ecc_corrected),
       .port_up          (port_up),
+      .port_down        (port_down),
+      .ecc_log_valid    (ecc_log_valid),
+      .ecc_log_overflow (ecc_log_overflow),
+      .ecc_log_port     (ecc_log_port),
+      .ecc_log_location (ecc_log_location),
+      .ecc_log_clear    (ecc_log_clear),
       .glb              (glb),
       .cls              (cls),
       .port             (port),
@@ -173,6 +226,35 @@ module mcq_csr
 
   assign core_reset_start = !core_rst_n && core_rst_n_q;
 
+  // Flush handshake. Every input buffer and the port's own output queue
+  // answer the flush of a port, and their done bits are registered before the
+  // 33-input AND.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_flush_done
+    assign buffer_done[p] = flush[p].buffer_done;
+    assign oq_done[p] = flush[p].oq_done;
+    assign flush[p].request = flush_request;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!csr_rst_n) begin
+      flush_all_done <= '0;
+      flush_any_done <= '0;
+    end else begin
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        logic all_done;
+        logic any_done;
+        all_done = oq_done[q];
+        any_done = oq_done[q];
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          all_done = all_done && buffer_done[i][q];
+          any_done = any_done || buffer_done[i][q];
+        end
+        flush_all_done[q] <= all_done;
+        flush_any_done[q] <= any_done;
+      end
+    end
+  end
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_state
     mcq_csr_port_state u_port_state (
         .clk             (clk),
@@ -181,7 +263,11 @@ module mcq_csr
         .core_reset_start(core_reset_start),
         .enable          (port[p].enable),
         .up_min          (glb.port_up_min),
-        .port_up         (port_up[p])
+        .flush_all_done  (flush_all_done[p]),
+        .flush_any_done  (flush_any_done[p]),
+        .port_up         (port_up[p]),
+        .flush_request   (flush_request[p]),
+        .port_down       (port_down[p])
     );
   end
 

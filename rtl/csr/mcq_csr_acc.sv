@@ -70,15 +70,37 @@ module mcq_csr_acc
   logic [EGRESS_POISON_DROPS:0]                port_hit;
   logic                                        unused_uncorrectable;
 
-  // Uncorrectable errors only raise an interrupt
+  // Uncorrectable errors only raise an interrupt and fill the error logs
   assign unused_uncorrectable = buffer.ecc_uncorrected || buffer.ptr_uncorrected ||
-      oq.ecc_uncorrected;
+      oq.ecc_uncorrected || (|buffer.ecc_where) || (|buffer.ptr_where) || (|oq.ecc_where);
 
   // Per class
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
     for (genvar k = 0; k < KINDS; k++) begin : g_kind
-      if (k == FLUSH_DROPS || k == CLASS_RESERVED) begin : g_no_source
+      if (k == CLASS_RESERVED) begin : g_no_source
         assign group_value[c][k] = '0;
+      end else if (k == FLUSH_DROPS) begin : g_flush
+        // The input buffer, the output queue and a cell cut off at the egress
+        // can each discard one cell of the class in a cycle
+        logic [ECC_INC_W-1:0] flushed;
+        logic [ECC_ACC_W-1:0] count;
+
+        assign flushed = ECC_INC_W'(buffer.flush_drop && buffer.flush_class == class_t'(c)) +
+            ECC_INC_W'(oq.flush_drop[c]) +
+            ECC_INC_W'(egress.flush_drop && egress.tx_class == class_t'(c));
+
+        mcq_csr_acc_count #(
+            .WIDTH(ECC_ACC_W),
+            .INC_W(ECC_INC_W)
+        ) u_count (
+            .clk      (clk),
+            .rst_n    (rst_n),
+            .flush    (flush && flush_group == GROUP_W'(c)),
+            .increment(flushed),
+            .count    (count)
+        );
+
+        assign group_value[c][k] = count;
       end else begin : g_count
         logic             hit;
         logic [ACC_W-1:0] count;

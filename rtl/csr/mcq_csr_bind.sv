@@ -15,8 +15,11 @@ bind mcq_csr mcq_csr_chk u_csr_chk (
     .irq_clear (u_regs.irq_clear),
     .irq_enable(u_regs.irq_enable),
     .irq       (irq),
-    .port      (port),
-    .port_up   (port_up)
+    .port          (port),
+    .port_up       (port_up),
+    .port_down     (port_down),
+    .flush_request (flush_request),
+    .flush_any_done(flush_any_done)
 );
 
 bind mcq_csr_counters mcq_csr_counters_chk #(

@@ -21,7 +21,10 @@ module mcq_csr_chk
     input logic       irq,
 
     input port_cfg_t  [NUM_PORTS-1:0] port,
-    input port_mask_t                 port_up
+    input port_mask_t                 port_up,
+    input port_mask_t                 port_down,
+    input port_mask_t                 flush_request,
+    input port_mask_t                 flush_any_done
 );
 
   // Slave side
@@ -79,6 +82,34 @@ module mcq_csr_chk
     assert property (@(posedge clk) disable iff (!csr_rst_n)
         !port[p].enable || !core_rst_n |=> !port_up[p])
     else $error("mcq_csr: port_up of port %0d high while disabled or in core reset", p);
+
+    // Disable sequence
+    flush_only_while_down :
+    assert property (@(posedge clk) disable iff (!csr_rst_n)
+        flush_request[p] |-> !port_up[p] && !port_down[p])
+    else $error("mcq_csr: flush of port %0d while it is up or reported disabled", p);
+
+    up_only_from_down :
+    assert property (@(posedge clk) disable iff (!csr_rst_n) $rose(
+        port_up[p]
+    ) |-> $past(
+        port_down[p]
+    ))
+    else $error("mcq_csr: port_up of port %0d rose before its disable sequence ended", p);
+
+    drain_before_flush :
+    assert property (@(posedge clk) disable iff (!csr_rst_n) $rose(
+        flush_request[p]
+    ) |-> $past(
+        !port_up[p] && !port_down[p], FLUSH_DRAIN_CYCLES
+    ))
+    else $error("mcq_csr: flush of port %0d started before the drain time", p);
+
+    request_waits_for_answers :
+    assert property (@(posedge clk) disable iff (!csr_rst_n) $rose(
+        flush_request[p]
+    ) |-> !flush_any_done[p])
+    else $error("mcq_csr: flush of port %0d raised while an answer is still high", p);
   end
 
 endmodule

@@ -1,10 +1,12 @@
-// Operational state of one port, which drives its port_up
+// Operational state of one port, which drives its port_up and its flush
 //
-// port_up rises when the port is enabled, the core is out of reset and the
-// port has been down for at least PORT_UP_MIN cycles. It falls on the edge
-// after a disable or a core reset. We count the cycles spent down, restarting
-// at each fall and at each core reset, and the count runs on during the
-// reset, so a long reset serves the whole minimum.
+// A disable lowers port_up at once, waits FLUSH_DRAIN_CYCLES for matchings in
+// flight to land, then holds the flush request until every unit reports done
+// and waits for the done bits to fall again. port_up rises only from PORT_DOWN,
+// once the port is enabled, the core is out of reset and the port has been down
+// for PORT_UP_MIN cycles. A core reset empties every queue itself, so it
+// abandons the sequence and goes straight to PORT_DOWN. The register reset
+// starts in PORT_DRAIN, so the core is flushed as for a disable.
 module mcq_csr_port_state
   import mcq_pkg::*;
 (
@@ -16,53 +18,101 @@ module mcq_csr_port_state
     input logic                enable,
     input logic [UP_MIN_W-1:0] up_min,
 
-    output logic port_up
+    // Registered AND and OR of the units' done bits for this port
+    input logic flush_all_done,
+    input logic flush_any_done,
+
+    output logic port_up,
+    output logic flush_request,
+    output logic port_down
 );
 
-  // Two state bits leave room for the drain steps of a disable
-  typedef enum logic [1:0] {
-    PORT_DOWN = 2'd0,
-    PORT_UP   = 2'd1
+  // One-hot, so that every output is a flop
+  typedef enum logic [4:0] {
+    PORT_DOWN    = 5'b00001,
+    PORT_UP      = 5'b00010,
+    PORT_DRAIN   = 5'b00100,
+    PORT_FLUSH   = 5'b01000,
+    PORT_RELEASE = 5'b10000
   } port_state_e;
 
+  localparam int unsigned DOWN_BIT = 0;
+  localparam int unsigned UP_BIT = 1;
+  localparam int unsigned FLUSH_BIT = 3;
+
   localparam logic [UP_MIN_W-1:0] DOWN_CYCLES_MAX = '1;
+  localparam int unsigned DRAIN_W = $clog2(FLUSH_DRAIN_CYCLES + 1);
+  localparam logic [DRAIN_W-1:0] DRAIN_LAST = DRAIN_W'(FLUSH_DRAIN_CYCLES - 1);
 
   port_state_e                state;
   logic        [UP_MIN_W-1:0] down_cycles;
+  logic        [ DRAIN_W-1:0] drain_cycles;
   logic                       may_run;
 
   assign may_run = enable && core_rst_n;
 
+  // Sequence
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state       <= PORT_DOWN;
-      down_cycles <= '0;
+      state        <= PORT_DRAIN;
+      drain_cycles <= '0;
+    end else if (!core_rst_n) begin
+      state        <= PORT_DOWN;
+      drain_cycles <= '0;
     end else begin
       case (state)
         PORT_DOWN: begin
           if (may_run && down_cycles >= up_min) begin
-            state       <= PORT_UP;
-            down_cycles <= '0;
-          end else if (core_reset_start) begin
-            down_cycles <= UP_MIN_W'(1);
-          end else if (down_cycles != DOWN_CYCLES_MAX) begin
-            down_cycles <= down_cycles + 1'b1;
+            state <= PORT_UP;
           end
         end
         PORT_UP: begin
           if (!may_run) begin
-            state       <= PORT_DOWN;
-            down_cycles <= UP_MIN_W'(1);
+            state        <= PORT_DRAIN;
+            drain_cycles <= '0;
+          end
+        end
+        PORT_DRAIN: begin
+          drain_cycles <= drain_cycles + 1'b1;
+          if (drain_cycles == DRAIN_LAST) begin
+            state <= PORT_FLUSH;
+          end
+        end
+        PORT_FLUSH: begin
+          if (flush_all_done) begin
+            state <= PORT_RELEASE;
+          end
+        end
+        PORT_RELEASE: begin
+          if (!flush_any_done) begin
+            state <= PORT_DOWN;
           end
         end
         default: begin
-          state       <= PORT_DOWN;
-          down_cycles <= '0;
+          state <= PORT_DOWN;
         end
       endcase
     end
   end
 
-  assign port_up = (state == PORT_UP);
+  // Low time of port_up. It restarts at each fall and at each core reset and
+  // runs on through the sequence and the reset.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      down_cycles <= '0;
+    end else if (state == PORT_UP) begin
+      down_cycles <= may_run ? '0 : UP_MIN_W'(1);
+    end else if (state == PORT_DOWN && may_run && down_cycles >= up_min) begin
+      down_cycles <= '0;
+    end else if (core_reset_start) begin
+      down_cycles <= UP_MIN_W'(1);
+    end else if (down_cycles != DOWN_CYCLES_MAX) begin
+      down_cycles <= down_cycles + 1'b1;
+    end
+  end
+
+  assign port_up = state[UP_BIT];
+  assign flush_request = state[FLUSH_BIT];
+  assign port_down = state[DOWN_BIT];
 
 endmodule

@@ -29,6 +29,14 @@ module mcq_csr_regs
     input logic ecc_corrected,
 
     input port_mask_t port_up,
+    input port_mask_t port_down,
+
+    // Error logs
+    input  logic       [ECC_LOGS-1:0] ecc_log_valid,
+    input  logic       [ECC_LOGS-1:0] ecc_log_overflow,
+    input  port_t      [ECC_LOGS-1:0] ecc_log_port,
+    input  ecc_where_t [ECC_LOGS-1:0] ecc_log_location,
+    output logic       [ECC_LOGS-1:0] ecc_log_clear,
 
     output global_cfg_t                   glb,
     output class_cfg_t  [NUM_CLASSES-1:0] cls,
@@ -50,6 +58,7 @@ module mcq_csr_regs
   localparam logic [7:0] OFFSET_CONFIG_STATUS = 8'h14;
   localparam logic [7:0] OFFSET_IRQ_STATUS = 8'h20;
   localparam logic [7:0] OFFSET_IRQ_ENABLE = 8'h24;
+  localparam logic [1:0] ECC_LOG_PAGE = 2'b01;
 
   localparam logic [4:0] OFFSET_CLASS_CTRL = 5'h00;
   localparam logic [4:0] OFFSET_QUANTUM = 5'h04;
@@ -115,10 +124,29 @@ module mcq_csr_regs
   } admit_reg_t;
 
   typedef struct packed {
-    logic [29:0] reserved_31_2;
+    logic [28:0] reserved_31_3;
+    logic        disabled;
     logic        enabled;
     logic        port_up;
   } port_status_reg_t;
+
+  typedef struct packed {
+    logic [18:0] reserved_31_13;
+    logic [4:0]  port;
+    logic [5:0]  reserved_7_2;
+    logic        overflow;
+    logic        valid;
+  } ecc_log_status_reg_t;
+
+  typedef struct packed {
+    logic [ECC_SYNDROME_W-1:0] syndrome;
+    logic [4:0]                reserved_23_19;
+    logic [ECC_LANE_W-1:0]     lane;
+    logic [1:0]                reserved_15_14;
+    logic [BEAT_W-1:0]         beat;
+    logic [1:0]                reserved_11_10;
+    logic [ECC_ADDR_W-1:0]     address;
+  } ecc_log_location_reg_t;
 
   function automatic logic [NUM_CLASSES-1:0][CLASS_W-1:0] identity_class_map();
     for (int h = 0; h < NUM_CLASSES; h++) begin
@@ -163,6 +191,10 @@ module mcq_csr_regs
   port_t                               port_index;
   logic                                port_exists;
   logic                                write_now;
+  logic                                ecc_log_hit;
+  logic            [              2:0] ecc_log_index;
+  logic                                ecc_log_second;
+  ecc_where_t                          read_location;
 
   global_cfg_t                         glb_q;
   logic            [        IRQ_W-1:0] irq_status;
@@ -196,6 +228,11 @@ module mcq_csr_regs
   assign port_index = port_t'(port_field);
   assign port_exists = (32'(port_field) < NUM_PORTS);
   assign write_now = req_commit && req_write;
+  assign ecc_log_index = global_offset[5:3];
+  assign ecc_log_second = global_offset[2];
+  assign ecc_log_hit = global_hit && (global_offset[7:6] == ECC_LOG_PAGE) &&
+      (32'(ecc_log_index) < ECC_LOGS);
+  assign read_location = ecc_log_location[ecc_log_index];
 
   assign read_class = cls[class_index];
   assign read_port = port[port_index];
@@ -241,7 +278,23 @@ module mcq_csr_regs
           read_data = APB_DATA_W'(irq_enable);
         end
         default: begin
-          read_mapped = 1'b0;
+          read_mapped = ecc_log_hit;
+          if (ecc_log_hit && ecc_log_second) begin
+            read_data = ecc_log_location_reg_t'{
+                syndrome: read_location.syndrome,
+                lane: read_location.lane,
+                beat: read_location.beat,
+                address: read_location.address,
+                default: '0
+            };
+          end else if (ecc_log_hit) begin
+            read_data = ecc_log_status_reg_t'{
+                port: 5'(ecc_log_port[ecc_log_index]),
+                overflow: ecc_log_overflow[ecc_log_index],
+                valid: ecc_log_valid[ecc_log_index],
+                default: '0
+            };
+          end
         end
       endcase
     end else if (class_hit) begin
@@ -292,6 +345,7 @@ module mcq_csr_regs
         end
         OFFSET_PORT_STATUS: begin
           read_data = port_status_reg_t'{
+              disabled: port_down[port_index],
               enabled: read_port.enable,
               port_up: port_up[port_index],
               default: '0
@@ -458,6 +512,12 @@ module mcq_csr_regs
 
   assign irq_clear = (write_now && global_hit && global_offset == OFFSET_IRQ_STATUS) ?
       (req_wdata[IRQ_W-1:0] & strobe_mask[IRQ_W-1:0]) : '0;
+
+  // Error log clear, write 1 to VALID
+  for (genvar n = 0; n < ECC_LOGS; n++) begin : g_ecc_log_clear
+    assign ecc_log_clear[n] = write_now && ecc_log_hit && !ecc_log_second &&
+        (ecc_log_index == 3'(n)) && req_strb[0] && req_wdata[0];
+  end
 
   // A cause that fires in the cycle it is cleared stays set
   always_ff @(posedge clk) begin

@@ -298,7 +298,7 @@ module mcq_egress_sched
   end
 
   // Transmit. A poisoned cell is suppressed whole, and so is a cell whose
-  // first beat comes while the port is down.
+  // first beat comes while the port is down, which counts as a flush drop.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cell_dropping <= 1'b0;
@@ -338,6 +338,7 @@ module mcq_egress_sched
       events.egress.tx_class <= oq.beat_class;
       events.egress.poison_drop <= first_beat && oq.cell_poison;
       events.egress.credit_err <= (credit_error != '0);
+      events.egress.flush_drop <= first_beat && !oq.cell_poison && !port_up;
     end
   end
 

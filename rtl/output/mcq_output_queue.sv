@@ -4,7 +4,9 @@
 // cycles whose phase parity differs from the bank's, and the egress reads
 // bank b in cycles of the bank's own parity, so nothing ever collides. A cell
 // is counted from the issue of its matching until it has been read out, and
-// that count drives the per-class back-pressure.
+// that count drives the per-class back-pressure. A port flush empties the
+// queue in one cycle and then reports the discarded cells of each class, one
+// per class per cycle.
 module mcq_output_queue
   import mcq_pkg::*;
 (
@@ -17,6 +19,7 @@ module mcq_output_queue
           mcq_beat_if.dst      xbar,
           mcq_bp_if.oq         bp,
           mcq_oq_egress_if.oq  egress,
+          mcq_flush_if.oq      flush,
           mcq_event_if.oq_unit events
 );
 
@@ -106,8 +109,19 @@ module mcq_output_queue
   // Events
   logic ecc_corrected;
   logic ecc_uncorrected;
+  ecc_where_t ecc_where;
   logic poison_drop;
   class_t poison_class;
+  oq_addr_t decode_addr;
+
+  // Flush
+  logic flush_request;
+  logic flush_request_seen;
+  logic flush_start;
+  logic flush_done;
+  count_t [NUM_CLASSES-1:0] flush_left;
+  class_mask_t flush_drop;
+  logic free_rst_n;
 
   // Plane arrival
   assign arrive = xbar.beat;
@@ -153,7 +167,7 @@ module mcq_output_queue
   assign free_pop = alloc && bump_done;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush_start) begin
       bump_count <= '0;
     end else if (alloc && !bump_done) begin
       bump_count <= bump_count + 1'b1;
@@ -165,12 +179,16 @@ module mcq_output_queue
   assign free_push = drop || read_done;
   assign free_push_addr = drop ? complete_addr : read_addr;
 
+  // A flush empties the free list through its reset, because the bump
+  // allocator hands out every address again afterwards
+  assign free_rst_n = rst_n && !flush_start;
+
   mcq_fifo #(
       .WIDTH(OQ_ADDR_W),
       .DEPTH(OQ_CELLS)
   ) u_free_list (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (free_rst_n),
       .push     (free_push),
       .push_data(free_push_addr),
       .pop      (free_pop),
@@ -214,6 +232,11 @@ module mcq_output_queue
     end
   end
 
+  // Address of the beat decoded next cycle, for the error log
+  always_ff @(posedge clk) begin
+    decode_addr <= read_fire ? read_head : read_addr;
+  end
+
   // Next pointers. The head's successor is read on the pop and loaded the
   // cycle after, well before the next read can start. A queue of one cell
   // needs no read, which also keeps the read away from the linking write.
@@ -234,7 +257,7 @@ module mcq_output_queue
   );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush_start) begin
       head_pending <= 1'b0;
     end else begin
       head_pending <= next_read;
@@ -256,7 +279,7 @@ module mcq_output_queue
     assign pop_here  = read_fire && (read_class == class_t'(c));
 
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!rst_n || flush_start) begin
         linked[c] <= '0;
       end else if (link_here && !pop_here) begin
         linked[c] <= linked[c] + 1'b1;
@@ -315,6 +338,7 @@ module mcq_output_queue
       .bank_rdata     (bank_rdata),
       .decode_valid   (read_stage),
       .cell_class     (read_cell_class),
+      .decode_addr    (decode_addr),
       .beat_valid     (egress.beat_valid),
       .beat_sop       (egress.beat_sop),
       .beat_eop       (egress.beat_eop),
@@ -322,7 +346,8 @@ module mcq_output_queue
       .beat_class     (egress.beat_class),
       .cell_poison    (egress.cell_poison),
       .ecc_corrected  (ecc_corrected),
-      .ecc_uncorrected(ecc_uncorrected)
+      .ecc_uncorrected(ecc_uncorrected),
+      .ecc_where      (ecc_where)
   );
 
   // Reservations. A cell counts from its issue until its last bank is read,
@@ -351,7 +376,7 @@ module mcq_output_queue
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush_start) begin
       count <= '0;
       total <= '0;
     end else begin
@@ -391,9 +416,53 @@ module mcq_output_queue
     end
   end
 
+  // Flush. The disable sequence raises the request only after every matching
+  // for this port has landed, and the egress starts no read while the port is
+  // down, so the queue is still and every stored cell is linked. The request
+  // is registered twice here, so the clears fan out from local flops.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_request      <= 1'b0;
+      flush_request_seen <= 1'b0;
+    end else begin
+      flush_request      <= flush.request[port_id];
+      flush_request_seen <= flush_request;
+    end
+  end
+
+  assign flush_start = flush_request && !flush_request_seen;
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_flush
+    logic emit;
+
+    assign emit = (flush_left[c] != '0);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        flush_left[c] <= '0;
+        flush_drop[c] <= 1'b0;
+      end else begin
+        flush_left[c] <= flush_left[c] - count_t'(emit) + (flush_start ? linked[c] : '0);
+        flush_drop[c] <= emit;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_done <= 1'b0;
+    end else begin
+      flush_done <= flush_request && flush_request_seen && (flush_left == '0);
+    end
+  end
+
+  assign flush.oq_done = flush_done;
+
   assign events.oq.poison_drop = poison_drop;
   assign events.oq.poison_class = poison_class;
   assign events.oq.ecc_corrected = ecc_corrected;
   assign events.oq.ecc_uncorrected = ecc_uncorrected;
+  assign events.oq.ecc_where = ecc_where;
+  assign events.oq.flush_drop = flush_drop;
 
 endmodule

@@ -40,7 +40,10 @@ module mcq_output_queue_chk
     input logic                                          beat_sop,
     input logic                                          beat_eop,
     input logic                                          cell_poison,
-    input oq_events_t                                    oq_events
+    input oq_events_t                                    oq_events,
+    input logic                                          flush_request,
+    input logic                                          flush_start,
+    input logic                                          input_issue
 );
 
   localparam phase_t START_PHASE_A = phase_t'(32'(ISSUE_PHASE_A) + ISSUE_TO_OQ);
@@ -168,6 +171,22 @@ module mcq_output_queue_chk
 
   a_poison_with_sop :
   assert property (@(posedge clk) disable iff (!rst_n) cell_poison |-> beat_valid && beat_sop);
+
+  // Flush. The drain of the disable sequence must have let every matching of
+  // this port land, so nothing is in flight or being read when it starts.
+  a_flush_nothing_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_start |-> count == linked);
+
+  a_flush_no_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush_request |-> !reserve && !input_issue);
+
+  a_flush_no_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush_request |-> !arrive[0].valid && !arrive[1].valid);
+
+  a_flush_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_request |-> !read_fire);
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

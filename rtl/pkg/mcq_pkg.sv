@@ -61,6 +61,15 @@ package mcq_pkg;
   localparam int unsigned XBAR_LAT = 1;
   localparam int unsigned ISSUE_TO_OQ = IB_RD_LAT + XBAR_LAT;
 
+  // Port disable. After port_up falls, a port change reaches the snapshots
+  // within PORT_MASK_LAT cycles, a snapshot issues within MATCH_LATENCY_MAX
+  // cycles, and its last beat lands in the output queue ISSUE_TO_OQ + BEATS
+  // cycles later. The flush starts after that, with two cycles of margin.
+  localparam int unsigned PORT_MASK_LAT = 2;
+  localparam int unsigned MATCH_LATENCY_MAX = 16;
+  localparam int unsigned FLUSH_DRAIN_CYCLES = PORT_MASK_LAT + MATCH_LATENCY_MAX + ISSUE_TO_OQ +
+      BEATS + 2;
+
   // Output-queue headroom: matchings in flight plus the back-pressure mask
   // pipeline, each of which can still add one cell to an output.
   localparam int unsigned OQ_HEADROOM = 12;
@@ -211,18 +220,53 @@ package mcq_pkg;
     class_t drop_class;
   } admission_events_t;
 
+  // Where a memory error was found, valid with its error bits. For cell data
+  // the address is the cell, with the beat and the first failing 64-bit lane
+  // (an uncorrectable lane first). For pointers the address is the word of the
+  // pointer RAM, beat names the RAM (ECC_RAM_*) and lane is zero. The syndrome
+  // is the overall parity above the Hamming syndrome.
+  localparam int unsigned ECC_ADDR_W = IB_ADDR_W;
+  localparam int unsigned ECC_LANE_W = $clog2(LANES);
+  localparam int unsigned ECC_SYNDROME_W = 8;
+  localparam logic [BEAT_W-1:0] ECC_RAM_FREE_LIST = 2'd0;
+  localparam logic [BEAT_W-1:0] ECC_RAM_LINK = 2'd1;
+
+  // Error logs, two words each from ECC_LOG_BASE: first corrected and first
+  // uncorrectable error of input-buffer data, input-buffer pointers and
+  // output-queue data
+  localparam int unsigned ECC_LOGS = 6;
+  localparam int unsigned ECC_LOG_IB_DATA_CORRECTED = 0;
+  localparam int unsigned ECC_LOG_IB_DATA_UNCORRECTABLE = 1;
+  localparam int unsigned ECC_LOG_IB_PTR_CORRECTED = 2;
+  localparam int unsigned ECC_LOG_IB_PTR_UNCORRECTABLE = 3;
+  localparam int unsigned ECC_LOG_OQ_DATA_CORRECTED = 4;
+  localparam int unsigned ECC_LOG_OQ_DATA_UNCORRECTABLE = 5;
+
   typedef struct packed {
-    logic ecc_corrected;
-    logic ecc_uncorrected;
-    logic ptr_corrected;
-    logic ptr_uncorrected;
+    logic [ECC_ADDR_W-1:0]     address;
+    logic [BEAT_W-1:0]         beat;
+    logic [ECC_LANE_W-1:0]     lane;
+    logic [ECC_SYNDROME_W-1:0] syndrome;
+  } ecc_where_t;
+
+  typedef struct packed {
+    logic       ecc_corrected;
+    logic       ecc_uncorrected;
+    logic       ptr_corrected;
+    logic       ptr_uncorrected;
+    ecc_where_t ecc_where;
+    ecc_where_t ptr_where;
+    logic       flush_drop;
+    class_t     flush_class;
   } buffer_events_t;
 
   typedef struct packed {
-    logic   poison_drop;
-    class_t poison_class;
-    logic   ecc_corrected;
-    logic   ecc_uncorrected;
+    logic        poison_drop;
+    class_t      poison_class;
+    logic        ecc_corrected;
+    logic        ecc_uncorrected;
+    ecc_where_t  ecc_where;
+    class_mask_t flush_drop;
   } oq_events_t;
 
   typedef struct packed {
@@ -230,6 +274,7 @@ package mcq_pkg;
     class_t tx_class;
     logic   poison_drop;
     logic   credit_err;
+    logic   flush_drop;
   } egress_events_t;
 
   // Header helpers

@@ -76,6 +76,7 @@ module mcq_top
   mcq_beat_if readout[NUM_PORTS] ();
   mcq_beat_if xbar_out[NUM_PORTS] ();
   mcq_event_if events[NUM_PORTS] ();
+  mcq_flush_if flush[NUM_PORTS] ();
 
   assign port_up = cfg.port_up;
 
@@ -94,6 +95,10 @@ module mcq_top
     mcq_cell_if rx_cell ();
     mcq_admit_if admit ();
     mcq_oq_egress_if oq_egress ();
+
+    // The input buffer does not take part in a flush yet and acknowledges
+    // every request at once
+    assign flush[p].buffer_done = flush[p].request;
 
     mcq_ingress_port u_ingress_port (
         .clk     (clk),
@@ -145,6 +150,7 @@ module mcq_top
         .xbar  (xbar_out[p].dst),
         .bp    (oq_bp[p].oq),
         .egress(oq_egress.oq),
+        .flush (flush[p].oq),
         .events(events[p].oq_unit)
     );
 
@@ -213,7 +219,8 @@ module mcq_top
       .pslverr   (pslverr),
       .irq       (irq),
       .cfg       (cfg.csr),
-      .events    (events)
+      .events    (events),
+      .flush     (flush)
   );
 
 endmodule

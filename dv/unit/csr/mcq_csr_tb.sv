@@ -1,4 +1,5 @@
-// Unit bench of mcq_csr. +test= picks regs, port_up, irq, counters, reset or all.
+// Unit bench of mcq_csr. +test= picks regs, port_up, irq, counters, reset, flush,
+// ecc_log or all.
 //
 // One monitor keeps a cycle model of the registers, interrupts, port_up and
 // event counts, written from the specification, and checks every cycle's
@@ -43,6 +44,19 @@ module mcq_csr_tb;
 
   mcq_cfg_if cfg ();
   mcq_event_if events[NUM_PORTS] ();
+  mcq_flush_if flush[NUM_PORTS] ();
+
+  // Flush answers: bit q of buffer_done[i] from input buffer i, oq_done[q]
+  port_mask_t                         buffer_done          [NUM_PORTS];
+  port_mask_t                         oq_done;
+
+  port_mask_t                         seen_request         [NUM_PORTS];
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_flush
+    assign flush[p].buffer_done = buffer_done[p];
+    assign flush[p].oq_done     = oq_done[p];
+    assign seen_request[p]      = flush[p].request;
+  end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_events
     assign events[p].ingress   = ev_ingress[p];
@@ -68,7 +82,8 @@ module mcq_csr_tb;
       .pslverr   (pslverr),
       .irq       (irq),
       .cfg       (cfg.csr),
-      .events    (events)
+      .events    (events),
+      .flush     (flush)
   );
 
   // Bench state
@@ -77,12 +92,17 @@ module mcq_csr_tb;
   string                              seed_name;
   longint unsigned                    rng_main;
   longint unsigned                    rng_events;
+  longint unsigned                    rng_flush;
   longint unsigned                    cycle;
   int unsigned                        errors;
   bit                                 monitor_on;
 
   // Event stimulus
   bit                                 events_on;
+  bit                                 injecting;
+  int unsigned                        inject_port;
+  buffer_events_t                     inject_buffer;
+  oq_events_t                         inject_oq;
   bit                                 event_storm;
   int unsigned                        event_percent;
 
@@ -96,6 +116,17 @@ module mcq_csr_tb;
   logic              [ NUM_PORTS-1:0] model_up;
   logic              [ NUM_PORTS-1:0] prev_up;
   int unsigned                        model_down           [NUM_PORTS];
+  port_state_e                        model_state          [NUM_PORTS];
+  int unsigned                        model_drain          [NUM_PORTS];
+  logic              [ NUM_PORTS-1:0] model_request;
+  logic              [ NUM_PORTS-1:0] model_disabled;
+  logic              [ NUM_PORTS-1:0] prev_disabled;
+  logic              [ NUM_PORTS-1:0] done_all_q;
+  logic              [ NUM_PORTS-1:0] done_any_q;
+
+  // Error logs, in the cycle and in the one before
+  ecc_log_t                           model_log            [ECC_LOG_COUNT];
+  ecc_log_t                           prev_log             [ECC_LOG_COUNT];
   logic                               model_core_prev;
   admission_events_t [ NUM_PORTS-1:0] held_admission;
   buffer_events_t    [ NUM_PORTS-1:0] held_buffer;
@@ -126,6 +157,17 @@ module mcq_csr_tb;
   int unsigned                        seen_counter_reads;
   int unsigned                        seen_wide_reads;
   int unsigned                        seen_pending_reset;
+  int unsigned                        seen_flushes;
+  int unsigned                        seen_reenable_in_flush;
+  int unsigned                        seen_reset_in_flush;
+  int unsigned                        seen_log_fills;
+  int unsigned                        seen_log_overflows;
+  int unsigned                        seen_log_clear_with_error;
+
+  // Flush responders: delay before each unit answers, and whether the input
+  // buffers answer at once as the top ties them today
+  int unsigned                        answer_delay         [NUM_PORTS]    [NUM_PORTS + 1];
+  bit                                 buffers_tied;
 
   // Reporting
   function automatic void fail(string message);
@@ -219,6 +261,11 @@ module mcq_csr_tb;
       class_count[p][ev_ingress[p].nodest_class][3] += ev_ingress[p].nodest_drop;
       class_count[p][ev_admission[p].drop_class][4] += ev_admission[p].quarantine_drop;
       class_count[p][ev_oq[p].poison_class][6] += ev_oq[p].poison_drop;
+      class_count[p][ev_buffer[p].flush_class][5] += ev_buffer[p].flush_drop;
+      class_count[p][ev_egress[p].tx_class][5] += ev_egress[p].flush_drop;
+      for (int c = 0; c < 8; c++) begin
+        class_count[p][c][5] += ev_oq[p].flush_drop[c];
+      end
       port_count[p][0] += ev_ingress[p].crc_err;
       port_count[p][1] += ev_ingress[p].framing_err;
       port_count[p][2] += ev_ingress[p].class_err;
@@ -251,6 +298,24 @@ module mcq_csr_tb;
       mask[8*b+:8] = {8{strobe[b]}};
     end
     return mask;
+  endfunction
+
+  // Error of log n at port p among the registered events, and its location
+  function automatic logic log_error(int unsigned n, int unsigned p);
+    unique case (n)
+      0: return held_buffer[p].ecc_corrected && !held_buffer[p].ecc_uncorrected;
+      1: return held_buffer[p].ecc_uncorrected;
+      2: return held_buffer[p].ptr_corrected && !held_buffer[p].ptr_uncorrected;
+      3: return held_buffer[p].ptr_uncorrected;
+      4: return held_oq[p].ecc_corrected && !held_oq[p].ecc_uncorrected;
+      default: return held_oq[p].ecc_uncorrected;
+    endcase
+  endfunction
+
+  function automatic ecc_where_t log_where(int unsigned n, int unsigned p);
+    if (n < 2) return held_buffer[p].ecc_where;
+    if (n < 4) return held_buffer[p].ptr_where;
+    return held_oq[p].ecc_where;
   endfunction
 
   // Every configuration output against the model
@@ -323,9 +388,22 @@ module mcq_csr_tb;
       REG_CONFIG_STATUS: expected = 32'(prev_overcommit);
       REG_PORT_STATUS: begin
         expected = {
-          30'b0, reg_of(PORT_BASE + PORT_STRIDE * info.port_number) [0], prev_up[info.port_number]
+          29'b0,
+          prev_disabled[info.port_number],
+          reg_of(PORT_BASE + PORT_STRIDE * info.port_number) [0],
+          prev_up[info.port_number]
         };
       end
+      REG_ECC_LOG_STATUS: begin
+        expected = {
+          19'b0,
+          5'(prev_log[info.log_number].port_number),
+          6'b0,
+          prev_log[info.log_number].overflow,
+          prev_log[info.log_number].valid
+        };
+      end
+      REG_ECC_LOG_LOCATION: expected = prev_log[info.log_number].location;
       REG_COUNTER_LOW: begin
         seen_counter_reads++;
         upper = model_count(info);
@@ -375,8 +453,6 @@ module mcq_csr_tb;
       logic      [IRQ_CAUSES-1:0] set;
       logic      [IRQ_CAUSES-1:0] clear;
       logic                       overcommit_now;
-      logic                       up_next;
-      logic                       restart;
       logic      [          15:0] up_min;
       reg_info_t                  info;
 
@@ -408,6 +484,12 @@ module mcq_csr_tb;
           if (cfg.port_up !== model_up) begin
             fail($sformatf("port_up 0x%0h, expected 0x%0h", cfg.port_up, model_up));
           end
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            if (seen_request[p] !== model_request) begin
+              fail($sformatf("flush request 0x%0h at port %0d, expected 0x%0h", seen_request[p], p,
+                             model_request));
+            end
+          end
           if (irq !== model_irq) begin
             fail($sformatf("irq %0b, expected %0b", irq, model_irq));
           end
@@ -436,13 +518,22 @@ module mcq_csr_tb;
         prev_status     = model_status;
         prev_overcommit = model_overcommit;
         prev_up         = model_up;
+        prev_disabled   = model_disabled;
+        prev_log        = model_log;
         if (!csr_rst_n) begin
           model_status     = '0;
           model_irq        = 1'b0;
           model_overcommit = 1'b0;
           model_up         = '0;
+          model_request    = '0;
+          model_disabled   = '0;
+          done_all_q       = '0;
+          done_any_q       = '0;
           model_core_prev  = 1'b0;
           foreach (model_down[p]) model_down[p] = 0;
+          foreach (model_state[p]) model_state[p] = PORT_DRAIN;
+          foreach (model_drain[p]) model_drain[p] = 0;
+          foreach (model_log[n]) model_log[n] = '{valid: 0, overflow: 0, port_number: 0, location: 0};
           model_reset();
           hold_lower = 0;
           hold_upper = 0;
@@ -466,20 +557,97 @@ module mcq_csr_tb;
           model_overcommit = overcommit_now;
 
           // Port state
-          up_min           = reg_of(ADDR_PORT_UP_MIN) [15:0];
+          up_min = reg_of(ADDR_PORT_UP_MIN) [15:0];
           for (int p = 0; p < NUM_PORTS; p++) begin
-            logic enable;
-            enable  = reg_of(PORT_BASE + PORT_STRIDE * p) [0];
-            up_next = enable && core_rst_n && (model_up[p] || model_down[p] >= up_min);
-            restart = (model_up[p] && !up_next) || (!core_rst_n && model_core_prev);
-            if (up_next && !model_up[p]) seen_port_rise++;
-            model_up[p] = up_next;
-            if (restart) begin
-              model_down[p] = 1;
-            end else if (up_next) begin
+            logic may_run;
+            logic core_start;
+            logic rise;
+            may_run    = reg_of(PORT_BASE + PORT_STRIDE * p) [0] && core_rst_n;
+            core_start = !core_rst_n && model_core_prev;
+            rise       = (model_state[p] == PORT_DOWN) && may_run && (model_down[p] >= up_min);
+
+            // Low time, restarted at each fall and at each core reset
+            if (model_state[p] == PORT_UP) begin
+              model_down[p] = may_run ? 0 : 1;
+            end else if (rise) begin
               model_down[p] = 0;
+            end else if (core_start) begin
+              model_down[p] = 1;
             end else if (model_down[p] < 'hFFFF) begin
               model_down[p]++;
+            end
+
+            // Disable sequence
+            if (!core_rst_n) begin
+              if (model_state[p] inside {PORT_DRAIN, PORT_FLUSH, PORT_RELEASE}) begin
+                seen_reset_in_flush++;
+              end
+              model_state[p] = PORT_DOWN;
+            end else begin
+              unique case (model_state[p])
+                PORT_DOWN: if (rise) model_state[p] = PORT_UP;
+                PORT_UP: begin
+                  if (!may_run) begin
+                    model_state[p] = PORT_DRAIN;
+                    model_drain[p] = 0;
+                  end
+                end
+                PORT_DRAIN: begin
+                  model_drain[p]++;
+                  if (model_drain[p] == FLUSH_DRAIN_CYCLES) model_state[p] = PORT_FLUSH;
+                end
+                PORT_FLUSH: begin
+                  if (done_all_q[p]) begin
+                    model_state[p] = PORT_RELEASE;
+                    seen_flushes++;
+                  end
+                end
+                PORT_RELEASE: if (!done_any_q[p]) model_state[p] = PORT_DOWN;
+                default: ;
+              endcase
+            end
+            if (model_state[p] == PORT_UP && !model_up[p]) seen_port_rise++;
+            model_up[p]       = (model_state[p] == PORT_UP);
+            model_request[p]  = (model_state[p] == PORT_FLUSH);
+            model_disabled[p] = (model_state[p] == PORT_DOWN);
+          end
+
+          // Registered answers of the units
+          for (int q = 0; q < NUM_PORTS; q++) begin
+            done_all_q[q] = oq_done[q];
+            done_any_q[q] = oq_done[q];
+            for (int i = 0; i < NUM_PORTS; i++) begin
+              done_all_q[q] &= buffer_done[i][q];
+              done_any_q[q] |= buffer_done[i][q];
+            end
+          end
+
+          // Error logs, from the events registered in the cycle before
+          for (int n = 0; n < ECC_LOG_COUNT; n++) begin
+            int unsigned hits;
+            int unsigned first;
+            logic        log_clear;
+            hits  = 0;
+            first = 0;
+            for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+              if (log_error(n, p)) begin
+                hits++;
+                first = p;
+              end
+            end
+            log_clear = completing && pwrite && (decode(addr_word).kind == REG_ECC_LOG_STATUS) &&
+                (decode(addr_word).log_number == n) && pstrb[0] && pwdata[0];
+            if (log_clear && hits != 0) seen_log_clear_with_error++;
+            if (!model_log[n].valid || log_clear) begin
+              if (hits != 0) seen_log_fills++;
+              if (hits > 1) seen_log_overflows++;
+              model_log[n].valid       = (hits != 0);
+              model_log[n].overflow    = (hits > 1);
+              model_log[n].port_number = (hits != 0) ? first : 0;
+              model_log[n].location    = (hits != 0) ? location_word(log_where(n, first)) : '0;
+            end else if (hits != 0) begin
+              if (!model_log[n].overflow) seen_log_overflows++;
+              model_log[n].overflow = 1'b1;
             end
           end
           model_core_prev = core_rst_n;
@@ -525,6 +693,16 @@ module mcq_csr_tb;
     return class_t'(next_random(rng_events));
   endfunction
 
+  function automatic ecc_where_t event_where();
+    return ecc_where_t'(next_random(rng_events));
+  endfunction
+
+  function automatic class_mask_t event_classes();
+    class_mask_t mask;
+    for (int c = 0; c < 8; c++) mask[c] = event_bit();
+    return mask;
+  endfunction
+
   always begin
     step();
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -549,26 +727,77 @@ module mcq_csr_tb;
             ecc_corrected: event_bit(),
             ecc_uncorrected: event_bit(),
             ptr_corrected: event_bit(),
-            ptr_uncorrected: event_bit()
+            ptr_uncorrected: event_bit(),
+            ecc_where: event_where(),
+            ptr_where: event_where(),
+            flush_drop: event_bit(),
+            flush_class: event_class()
         };
         ev_oq[p] = '{
             poison_drop: event_bit(),
             poison_class: event_class(),
             ecc_corrected: event_bit(),
-            ecc_uncorrected: event_bit()
+            ecc_uncorrected: event_bit(),
+            ecc_where: event_where(),
+            flush_drop: event_classes()
         };
         ev_egress[p] = '{
             tx_cell: event_bit(),
             tx_class: event_class(),
             poison_drop: event_bit(),
-            credit_err: event_bit()
+            credit_err: event_bit(),
+            flush_drop: event_bit()
         };
       end else begin
         ev_ingress[p]   = '0;
         ev_admission[p] = '0;
-        ev_buffer[p]    = '0;
-        ev_oq[p]        = '0;
+        ev_buffer[p]    = (injecting && inject_port == p) ? inject_buffer : '0;
+        ev_oq[p]        = (injecting && inject_port == p) ? inject_oq : '0;
         ev_egress[p]    = '0;
+      end
+    end
+    injecting = 1'b0;
+  end
+
+  // Flush responders. Each unit answers a request after its own delay and
+  // lowers its done after the request falls. A core reset clears them all.
+  function automatic int unsigned answer_time();
+    unique case (int'(next_random(rng_flush) % 8))
+      0, 1, 2: return 0;
+      3, 4: return 1 + int'(next_random(rng_flush) % 4);
+      5, 6: return 5 + int'(next_random(rng_flush) % 40);
+      default: return 50 + int'(next_random(rng_flush) % 300);
+    endcase
+  endfunction
+
+  initial begin
+    oq_done = '0;
+    foreach (buffer_done[i]) buffer_done[i] = '0;
+    foreach (answer_delay[q, u]) answer_delay[q][u] = 0;
+  end
+
+  always begin
+    step();
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      for (int u = 0; u <= NUM_PORTS; u++) begin
+        logic done;
+        logic request;
+        done    = (u < NUM_PORTS) ? buffer_done[u][q] : oq_done[q];
+        request = seen_request[0][q];
+        if (!core_rst_n) begin
+          done = 1'b0;
+          answer_delay[q][u] = answer_time();
+        end else if (u < NUM_PORTS && buffers_tied) begin
+          done = request;
+        end else if (request && !done) begin
+          if (answer_delay[q][u] == 0) done = 1'b1;
+          else answer_delay[q][u]--;
+        end else if (!request && done && (next_random(rng_flush) % 4 != 0)) begin
+          done = 1'b0;
+          answer_delay[q][u] = answer_time();
+        end
+        if (u < NUM_PORTS) buffer_done[u][q] = done;
+        else oq_done[q] = done;
       end
     end
   end
@@ -813,7 +1042,7 @@ module mcq_csr_tb;
           default: value = next_random(rng_main) & COUNTER_MASK;
         endcase
         // Counters with no source read zero
-        if (group < NUM_CLASSES && (k == 5 || k == 7)) value = 0;
+        if (group < NUM_CLASSES && k == 7) value = 0;
         word[COUNTER_BITS*k+:COUNTER_BITS] = COUNTER_BITS'(value);
         if (group < NUM_CLASSES) class_count[p][group][k] = value;
         else port_count[p][k] = value;
@@ -970,6 +1199,157 @@ module mcq_csr_tb;
     read_all_counters();
   endtask
 
+  // Disables and enables of ports with every unit answering the flush after
+  // its own delay, re-enables and core resets in the middle of the sequence,
+  // and register resets, which start a flush of every port.
+  task automatic test_flush();
+    logic [31:0] rdata;
+    int unsigned up_min;
+    int unsigned p;
+    reset_all();
+    up_min = pick(40);
+    write_reg(ADDR_PORT_UP_MIN, up_min);
+    events_on     = 1'b1;
+    event_percent = 5;
+    for (int q = 0; q < NUM_PORTS; q++) write_reg(PORT_BASE + PORT_STRIDE * q, 1);
+    repeat (800) begin
+      p = pick(NUM_PORTS);
+      unique case (pick(
+          14
+      ))
+        0, 1, 2: write_reg(PORT_BASE + PORT_STRIDE * p, 0);
+        3, 4: begin
+          if (model_state[p] inside {PORT_DRAIN, PORT_FLUSH, PORT_RELEASE}) begin
+            seen_reenable_in_flush++;
+          end
+          write_reg(PORT_BASE + PORT_STRIDE * p, 1);
+        end
+        5: begin
+          // Disable, then enable again while the sequence runs
+          write_reg(PORT_BASE + PORT_STRIDE * p, 0);
+          repeat (pick(FLUSH_DRAIN_CYCLES + 20)) step();
+          if (model_state[p] inside {PORT_DRAIN, PORT_FLUSH, PORT_RELEASE}) begin
+            seen_reenable_in_flush++;
+          end
+          write_reg(PORT_BASE + PORT_STRIDE * p, 1);
+        end
+        6, 7: read_reg(PORT_BASE + PORT_STRIDE * p + 'h0C, rdata);
+        8: begin
+          core_rst_n = 1'b0;
+          repeat (1 + pick(up_min + 4)) step();
+          core_rst_n = 1'b1;
+        end
+        9: buffers_tied = !buffers_tied;
+        10: begin
+          up_min = pick(3) == 0 ? 0 : pick(60);
+          write_reg(ADDR_PORT_UP_MIN, up_min);
+        end
+        11: begin
+          // Register reset: every port is disabled and flushed
+          csr_rst_n = 1'b0;
+          repeat (1 + pick(4)) step();
+          csr_rst_n = 1'b1;
+          write_reg(ADDR_PORT_UP_MIN, up_min);
+          repeat (pick(FLUSH_DRAIN_CYCLES + 40)) step();
+          for (int q = 0; q < NUM_PORTS; q++) begin
+            if (pick(2) == 0) write_reg(PORT_BASE + PORT_STRIDE * q, 1);
+          end
+        end
+        default: repeat (pick(3 * FLUSH_DRAIN_CYCLES)) step();
+      endcase
+    end
+
+    // Every flush finishes and every port comes back
+    buffers_tied = 1'b0;
+    for (int q = 0; q < NUM_PORTS; q++) write_reg(PORT_BASE + PORT_STRIDE * q, 1);
+    repeat (FLUSH_DRAIN_CYCLES + 400 + up_min) step();
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      read_reg(PORT_BASE + PORT_STRIDE * q + 'h0C, rdata);
+      if (rdata[2:0] != 3'b011) fail($sformatf("port %0d status 0x%0h after the run", q, rdata));
+    end
+
+    // Flush drops are counted like every other event
+    quiet();
+    read_all_counters();
+  endtask
+
+  // Error logs: first error of each kind, overflow, clear, several ports in
+  // one cycle, an error in the cycle of the clear, and random error traffic
+  task automatic inject_error(int unsigned n, int unsigned p, ecc_where_t where);
+    inject_buffer = '0;
+    inject_oq     = '0;
+    unique case (n)
+      0: inject_buffer.ecc_corrected = 1'b1;
+      1: inject_buffer.ecc_uncorrected = 1'b1;
+      2: inject_buffer.ptr_corrected = 1'b1;
+      3: inject_buffer.ptr_uncorrected = 1'b1;
+      4: inject_oq.ecc_corrected = 1'b1;
+      default: inject_oq.ecc_uncorrected = 1'b1;
+    endcase
+    // Sometimes a corrected and an uncorrectable error in one read
+    if (pick(4) == 0) begin
+      if (n == 0 || n == 1) inject_buffer.ecc_corrected = 1'b1;
+      if (n == 2 || n == 3) inject_buffer.ptr_corrected = 1'b1;
+      if (n == 4 || n == 5) inject_oq.ecc_corrected = 1'b1;
+    end
+    inject_buffer.ecc_where = where;
+    inject_buffer.ptr_where = where;
+    inject_oq.ecc_where     = where;
+    inject_port             = p;
+    injecting               = 1'b1;
+    step();
+  endtask
+
+  task automatic read_logs();
+    logic [31:0] rdata;
+    for (int unsigned n = 0; n < ECC_LOG_COUNT; n++) begin
+      read_reg(ADDR_ECC_LOG + ECC_LOG_STRIDE * n, rdata);
+      read_reg(ADDR_ECC_LOG + ECC_LOG_STRIDE * n + 4, rdata);
+    end
+  endtask
+
+  task automatic test_ecc_log();
+    logic [31:0] rdata;
+    reset_all();
+    write_reg(ADDR_IRQ_ENABLE, 32'h18);
+    read_logs();
+    repeat (400) begin
+      int unsigned n;
+      n = pick(ECC_LOG_COUNT);
+      unique case (pick(
+          10
+      ))
+        0, 1, 2: begin
+          inject_error(n, pick(NUM_PORTS), ecc_where_t'(next_random(rng_main)));
+          repeat (pick(3)) step();
+        end
+        3: begin
+          // Several ports in one cycle, through the random driver
+          events_on     = 1'b1;
+          event_percent = 20;
+          repeat (1 + pick(3)) step();
+          events_on = 1'b0;
+        end
+        4, 5: write_reg(ADDR_ECC_LOG + ECC_LOG_STRIDE * n, 32'(pick(4)), 4'(pick(16)));
+        6: begin
+          // Clear in the cycle of an error
+          fork
+            write_reg(ADDR_ECC_LOG + ECC_LOG_STRIDE * n, 32'h1);
+            begin
+              while (!psel) step();
+              repeat (4) inject_error(n, pick(NUM_PORTS), ecc_where_t'(next_random(rng_main)));
+            end
+          join
+        end
+        7: write_reg(ADDR_ECC_LOG + ECC_LOG_STRIDE * n + 4, 32'hFFFF_FFFF);
+        8: write_reg(ADDR_IRQ_STATUS, 32'h1F);
+        default: read_logs();
+      endcase
+      if (pick(3) == 0) read_logs();
+    end
+    read_reg(ADDR_IRQ_STATUS, rdata);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main program
 
@@ -979,6 +1359,7 @@ module mcq_csr_tb;
     if (!$value$plusargs("name=%s", run_name)) run_name = {"csr_", test_name};
     rng_main             = seed_from_name(seed_name);
     rng_events           = seed_from_name({seed_name, "_events"});
+    rng_flush            = seed_from_name({seed_name, "_flush"});
 
     errors               = 0;
     seen_port_rise       = 0;
@@ -989,6 +1370,17 @@ module mcq_csr_tb;
     seen_counter_reads   = 0;
     seen_wide_reads      = 0;
     seen_pending_reset   = 0;
+    seen_flushes         = 0;
+    seen_reenable_in_flush = 0;
+    seen_reset_in_flush  = 0;
+    seen_log_fills       = 0;
+    seen_log_overflows   = 0;
+    seen_log_clear_with_error = 0;
+    buffers_tied         = 1'b0;
+    injecting            = 1'b0;
+    inject_port          = 0;
+    inject_buffer        = '0;
+    inject_oq            = '0;
     longest_register     = 0;
     longest_counter_low  = 0;
     longest_counter_high = 0;
@@ -1018,6 +1410,8 @@ module mcq_csr_tb;
     if (test_name == "irq" || test_name == "all") test_irq();
     if (test_name == "counters" || test_name == "all") test_counters();
     if (test_name == "reset" || test_name == "all") test_reset();
+    if (test_name == "flush" || test_name == "all") test_flush();
+    if (test_name == "ecc_log" || test_name == "all") test_ecc_log();
     repeat (10) step();
 
     // The stimulus must have reached what the test is about
@@ -1035,6 +1429,20 @@ module mcq_csr_tb;
     if (test_name == "reset" || test_name == "all") begin
       if (seen_pending_reset == 0) fail("reset stimulus too weak");
     end
+    if (test_name == "flush" || test_name == "all") begin
+      if (seen_flushes < 50 || seen_reenable_in_flush == 0 || seen_reset_in_flush == 0) begin
+        fail("flush stimulus too weak");
+      end
+    end
+    if (test_name == "ecc_log" || test_name == "all") begin
+      if (seen_log_fills < 20 || seen_log_overflows == 0 || seen_log_clear_with_error == 0) begin
+        fail("error log stimulus too weak");
+      end
+    end
+    $display("%s: %0d flushes, %0d re-enables and %0d core resets inside a sequence", run_name,
+             seen_flushes, seen_reenable_in_flush, seen_reset_in_flush);
+    $display("%s: %0d log fills, %0d overflows, %0d clears meeting an error", run_name,
+             seen_log_fills, seen_log_overflows, seen_log_clear_with_error);
     $display(
         "%s: %0d cycles, %0d port rises, %0d early enables, %0d irq rises, %0d config errors, %0d set-and-clear, %0d counter reads (%0d during events), %0d resets with a transfer pending",
         run_name, cycle, seen_port_rise, seen_early_enable, seen_irq_rise, seen_config_error,
@@ -1045,7 +1453,8 @@ module mcq_csr_tb;
         run_name, longest_register, longest_counter_low, longest_counter_high);
 
     if (test_name != "regs" && test_name != "port_up" && test_name != "irq" &&
-        test_name != "counters" && test_name != "reset" && test_name != "all") begin
+        test_name != "counters" && test_name != "reset" && test_name != "flush" &&
+        test_name != "ecc_log" && test_name != "all") begin
       fail($sformatf("unknown test %s", test_name));
     end
     if (errors != 0) begin

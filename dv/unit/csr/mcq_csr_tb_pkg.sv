@@ -15,6 +15,9 @@ package mcq_csr_tb_pkg;
   localparam int unsigned ADDR_CONFIG_STATUS = 'h0014;
   localparam int unsigned ADDR_IRQ_STATUS = 'h0020;
   localparam int unsigned ADDR_IRQ_ENABLE = 'h0024;
+  localparam int unsigned ADDR_ECC_LOG = 'h0040;
+  localparam int unsigned ECC_LOG_COUNT = 6;
+  localparam int unsigned ECC_LOG_STRIDE = 8;
 
   localparam int unsigned CLASS_BASE = 'h0100;
   localparam int unsigned CLASS_STRIDE = 'h20;
@@ -31,6 +34,8 @@ package mcq_csr_tb_pkg;
     REG_IRQ_STATUS,
     REG_CONFIG_STATUS,
     REG_PORT_STATUS,
+    REG_ECC_LOG_STATUS,
+    REG_ECC_LOG_LOCATION,
     REG_COUNTER_LOW,
     REG_COUNTER_HIGH
   } reg_kind_e;
@@ -43,7 +48,29 @@ package mcq_csr_tb_pkg;
     bit          class_counter;
     int unsigned class_number;
     int unsigned counter_kind;
+    int unsigned log_number;
   } reg_info_t;
+
+  // Port sequence of a disable, as the specification orders it
+  typedef enum int {
+    PORT_DOWN,
+    PORT_UP,
+    PORT_DRAIN,
+    PORT_FLUSH,
+    PORT_RELEASE
+  } port_state_e;
+
+  typedef struct {
+    bit          valid;
+    bit          overflow;
+    int unsigned port_number;
+    logic [31:0] location;
+  } ecc_log_t;
+
+  // Location word of an error log entry
+  function automatic logic [31:0] location_word(ecc_where_t where);
+    return {where.syndrome, 5'b0, where.lane, 2'b0, where.beat, 2'b0, where.address};
+  endfunction
 
   function automatic reg_info_t rw(logic [31:0] mask, logic [31:0] reset);
     reg_info_t info;
@@ -69,7 +96,15 @@ package mcq_csr_tb_pkg;
         ADDR_CONFIG_STATUS: info = '{kind: REG_CONFIG_STATUS, default: 0};
         ADDR_IRQ_STATUS: info = '{kind: REG_IRQ_STATUS, mask: 32'h1F, default: 0};
         ADDR_IRQ_ENABLE: info = rw(32'h0000_001F, 32'h0);
-        default: ;
+        default: begin
+          if (addr >= ADDR_ECC_LOG && addr < ADDR_ECC_LOG + ECC_LOG_COUNT * ECC_LOG_STRIDE) begin
+            info = '{
+                kind: (addr % 8 == 0) ? REG_ECC_LOG_STATUS : REG_ECC_LOG_LOCATION,
+                log_number: (addr - ADDR_ECC_LOG) / ECC_LOG_STRIDE,
+                default: 0
+            };
+          end
+        end
       endcase
     end else if (addr < 'h0200) begin
       case (offset)

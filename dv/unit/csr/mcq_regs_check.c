@@ -56,7 +56,20 @@ CHECK(resets, MCQ_CLASS_ENABLE_RESET == 0xFFu && MCQ_PORT_UP_MIN_RESET == 64u &&
 CHECK(irq_bits, MCQ_IRQ_PROTOCOL_ERROR == 1u && MCQ_IRQ_TX_CREDIT_ERROR == 2u &&
                     MCQ_IRQ_CONFIG_ERROR == 4u && MCQ_IRQ_ECC_UNCORRECTABLE == 8u &&
                     MCQ_IRQ_ECC_CORRECTED == 16u && MCQ_IRQ_ALL == 0x1Fu);
-CHECK(port_status_bits, MCQ_PORT_STATUS_PORT_UP == 1u && MCQ_PORT_STATUS_ENABLED == 2u);
+CHECK(port_status_bits, MCQ_PORT_STATUS_PORT_UP == 1u && MCQ_PORT_STATUS_ENABLED == 2u &&
+                            MCQ_PORT_STATUS_DISABLED == 4u);
+CHECK(ecc_log_first, MCQ_ECC_LOG_STATUS(0) == 0x0040u && MCQ_ECC_LOG_LOCATION(0) == 0x0044u);
+CHECK(ecc_log_last, MCQ_ECC_LOG_STATUS(MCQ_ECC_LOG_OQ_DATA_UNCORRECTABLE) == 0x0068u &&
+                        MCQ_ECC_LOG_LOCATION(5) == 0x006Cu && MCQ_ECC_LOG_COUNT == 6u);
+CHECK(ecc_log_kinds, MCQ_ECC_LOG_IB_DATA_CORRECTED == 0u && MCQ_ECC_LOG_IB_PTR_UNCORRECTABLE == 3u &&
+                         MCQ_ECC_LOG_OQ_DATA_CORRECTED == 4u);
+CHECK(ecc_log_status, MCQ_ECC_LOG_STATUS_VALID == 0x1u && MCQ_ECC_LOG_STATUS_OVERFLOW == 0x2u &&
+                          MCQ_ECC_LOG_STATUS_PORT_MASK == (0x1Fu << 8));
+CHECK(ecc_log_location, MCQ_ECC_LOG_LOCATION_ADDRESS_MASK == 0x3FFu &&
+                            MCQ_ECC_LOG_LOCATION_BEAT_MASK == (0x3u << 12) &&
+                            MCQ_ECC_LOG_LOCATION_LANE_MASK == (0x7u << 16) &&
+                            MCQ_ECC_LOG_LOCATION_SYNDROME_MASK == (0xFFu << 24));
+CHECK(reserved, MCQ_RESERVED_FIRST == 0x0070u && MCQ_RESERVED_LAST == 0x00FCu);
 
 int main(void) {
   unsigned errors = 0;

@@ -5,6 +5,7 @@ CSR_FILES := \
 	rtl/common/mcq_ram_asap7_pkg.sv \
 	rtl/if/mcq_cfg_if.sv \
 	rtl/if/mcq_event_if.sv \
+	rtl/if/mcq_flush_if.sv \
 	rtl/common/mcq_ram_1r1w.sv \
 	rtl/common/mcq_ram_1r1w_asap7.sv \
 	rtl/common/mcq_ram_1r1w_chk.sv \
@@ -15,6 +16,7 @@ CSR_FILES := \
 	rtl/csr/mcq_csr_acc_count.sv \
 	rtl/csr/mcq_csr_acc.sv \
 	rtl/csr/mcq_csr_counters.sv \
+	rtl/csr/mcq_csr_ecc_log.sv \
 	rtl/csr/mcq_csr.sv \
 	rtl/csr/mcq_csr_chk.sv \
 	rtl/csr/mcq_csr_counters_chk.sv \
@@ -45,6 +47,10 @@ $(eval $(call CSR_TEST,port_up,32,csr_port_up_hazel))
 $(eval $(call CSR_TEST,irq,32,csr_irq_juniper))
 $(eval $(call CSR_TEST,counters,32,csr_counters_larch))
 $(eval $(call CSR_TEST,reset,32,csr_reset_maple))
+$(eval $(call CSR_TEST,flush,4,csr_flush_p4_oak))
+$(eval $(call CSR_TEST,flush,32,csr_flush_p32_poplar))
+$(eval $(call CSR_TEST,ecc_log,4,csr_ecc_log_p4_rowan))
+$(eval $(call CSR_TEST,ecc_log,32,csr_ecc_log_p32_spruce))
 
 # The register header is plain C99. This test is compiled with the C
 # compiler, not Verilator, and prints PASS csr_header or FAIL csr_header.

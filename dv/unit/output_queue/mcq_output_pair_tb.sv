@@ -31,6 +31,9 @@ module mcq_output_pair_tb;
   mcq_bp_if bp_link ();
   mcq_oq_egress_if oq_egress ();
   mcq_event_if events ();
+  mcq_flush_if flush ();
+
+  assign flush.request = '0;
 
   logic tx_valid;
   logic tx_sop;
@@ -50,6 +53,7 @@ module mcq_output_pair_tb;
       .xbar   (xbar.dst),
       .bp     (bp_link.oq),
       .egress (oq_egress.oq),
+      .flush  (flush.oq),
       .events (events.oq_unit)
   );
 

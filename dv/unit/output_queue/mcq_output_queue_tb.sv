@@ -39,6 +39,7 @@ module mcq_output_queue_tb;
   mcq_bp_if bp_link ();
   mcq_oq_egress_if egress ();
   mcq_event_if events ();
+  mcq_flush_if flush ();
 
   mcq_output_queue dut (
       .clk    (clk),
@@ -50,6 +51,7 @@ module mcq_output_queue_tb;
       .xbar   (xbar.dst),
       .bp     (bp_link.oq),
       .egress (egress.oq),
+      .flush  (flush.oq),
       .events (events.oq_unit)
   );
 
@@ -128,6 +130,18 @@ module mcq_output_queue_tb;
   int unsigned max_total;
   int read_latency;
 
+  // Flush state
+  bit hold_issue;
+  bit hold_reads;
+  longint unsigned last_read_cycle;
+  longint unsigned flushed[NUM_CLASSES];
+  longint unsigned flush_events[NUM_CLASSES];
+  int unsigned flushes;
+  int unsigned flushed_cells;
+  int unsigned max_total_after_flush;
+  bit late_fill_done;
+  bit flushing;
+
   // Driver to monitor hand-over
   bit issue_cell_valid;
   cell_t issue_cell;
@@ -165,6 +179,8 @@ module mcq_output_queue_tb;
       expected[c].delete();
       issued[c]  = 0;
       dropped[c] = 0;
+      flushed[c] = 0;
+      flush_events[c] = 0;
       linked[c]  = 0;
       taken[c]   = 0;
       for (int h = 0; h < HISTORY; h++) begin
@@ -233,7 +249,7 @@ module mcq_output_queue_tb;
     // Issue on plane A at phase 2 and plane B at phase 0
     issue.valid <= 1'b0;
     issue.plane <= 1'b0;
-    if (rst_n && traffic_on && ((phase == ISSUE_PHASE_A) || (phase == ISSUE_PHASE_B))) begin
+    if (rst_n && traffic_on && !hold_issue && ((phase == ISSUE_PHASE_A) || (phase == ISSUE_PHASE_B))) begin
       lagged_bp = bp_history[history_index(ISSUE_LAG)];
       allowed   = ~lagged_bp;
       // One cell in the first cycle after reset, to a class with room
@@ -303,7 +319,7 @@ module mcq_output_queue_tb;
     // Egress role: a random class among those available, with random stalls
     egress.read_valid <= 1'b0;
     egress.read_class <= class_t'(below(NUM_CLASSES));
-    if (rst_n && (egress.cell_avail != '0) && chance(read_permille)) begin
+    if (rst_n && !hold_reads && (egress.cell_avail != '0) && chance(read_permille)) begin
       chosen = pick_class(egress.cell_avail);
       egress.read_valid <= 1'b1;
       egress.read_class <= chosen;
@@ -335,7 +351,7 @@ module mcq_output_queue_tb;
       // Complete cells: linked the cycle after their last beat, and a read
       // lowers the mask by the next cycle
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (egress.cell_avail[c] != (linked[c] > taken[c])) begin
+        if (!flushing && (egress.cell_avail[c] != (linked[c] > taken[c]))) begin
           fail($sformatf(
                "cell_avail[%0d] is %0b with %0d linked and %0d read",
                c,
@@ -352,17 +368,17 @@ module mcq_output_queue_tb;
       total_high = 0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         old_ring   = taken_ring[history_index(READ_DONE_BOUND)][c];
-        class_low  = 32'(issued[c] - dropped[c] - taken[c]);
-        class_high = 32'(issued[c] - dropped[c] - old_ring);
+        class_low  = 32'(issued[c] - dropped[c] - flushed[c] - taken[c]);
+        class_high = 32'(issued[c] - dropped[c] - flushed[c] - old_ring);
         total_low += class_low;
         total_high += class_high;
       end
       for (int c = 0; c < NUM_CLASSES; c++) begin
         old_ring   = taken_ring[history_index(READ_DONE_BOUND)][c];
-        class_low  = 32'(issued[c] - dropped[c] - taken[c]);
-        class_high = 32'(issued[c] - dropped[c] - old_ring);
+        class_low  = 32'(issued[c] - dropped[c] - flushed[c] - taken[c]);
+        class_high = 32'(issued[c] - dropped[c] - flushed[c] - old_ring);
         if ((class_low >= threshold(class_t'(c))) || (total_low >= TOTAL_LIMIT)) begin
-          if (!bp_link.bp[c]) begin
+          if (!flushing && !bp_link.bp[c]) begin
             fail($sformatf(
                  "bp[%0d] low with at least %0d cells (limit %0d), %0d in total",
                  c,
@@ -376,7 +392,7 @@ module mcq_output_queue_tb;
         if ((class_high < threshold(
                 class_t'(c)
             )) && (total_high < TOTAL_LIMIT) && (cycles_out_of_reset != 0)) begin
-          if (bp_link.bp[c]) begin
+          if (!flushing && bp_link.bp[c]) begin
             fail($sformatf(
                  "bp[%0d] high with at most %0d cells (limit %0d), %0d in total",
                  c,
@@ -396,6 +412,14 @@ module mcq_output_queue_tb;
       end
       if (total_low > max_total) begin
         max_total = total_low;
+      end
+      if (total_low > max_total_after_flush) begin
+        max_total_after_flush = total_low;
+      end
+
+      // Flush drops, one per class per cycle at most
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        flush_events[c] += events.oq.flush_drop[c];
       end
       if (bp_link.bp != '0) begin
         bp_cycles++;
@@ -465,6 +489,7 @@ module mcq_output_queue_tb;
         end
         reads.push_back(read);
         taken[c]++;
+        last_read_cycle = cycle;
       end
       for (int c = 0; c < NUM_CLASSES; c++) begin
         taken_ring[history_index(0)][c] = taken[c];
@@ -566,11 +591,89 @@ module mcq_output_queue_tb;
     return (reads.size() == 0) && (out_beat == 0);
   endfunction
 
+  // Port flush as the disable sequence runs it: issues and reads stop, the
+  // request comes as soon as the last cell has landed and the last read has
+  // released its cell, and the queue must report every stored cell per class
+  // before its done.
+  task automatic flush_queue();
+    longint unsigned expected_drops[NUM_CLASSES];
+    longint unsigned events_before[NUM_CLASSES];
+    longint unsigned start;
+    int unsigned stored;
+    hold_issue = 1'b1;
+    hold_reads = 1'b1;
+    while ((flight[0].size() != 0) || (flight[1].size() != 0) ||
+           (cycle < last_read_cycle + READ_DONE_BOUND)) begin
+      @(posedge clk);
+    end
+    @(negedge clk);
+    stored = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      expected_drops[c] = 64'(expected[c].size());
+      events_before[c] = flush_events[c];
+      stored += expected[c].size();
+    end
+    flush.request <= port_mask_t'(rand32()) | (port_mask_t'(1) << port_id);
+    start = cycle;
+
+    // The model forgets the stored cells, and the queue follows within a
+    // few cycles
+    flushing = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      foreach (expected[c][i]) begin
+        store.delete(expected[c][i]);
+      end
+      expected[c].delete();
+      flushed[c] += expected_drops[c];
+      linked[c] = taken[c];
+    end
+    while (!flush.oq_done) begin
+      @(posedge clk);
+      #0;
+      if (cycle > start + OQ_CELLS + 16) begin
+        fail("flush done not seen");
+      end
+    end
+    if (egress.cell_avail != '0) begin
+      fail("cells available after the flush");
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (flush_events[c] - events_before[c] != expected_drops[c]) begin
+        fail($sformatf("class %0d: %0d flush drops for %0d stored cells", c,
+                       flush_events[c] - events_before[c], expected_drops[c]));
+      end
+    end
+
+    // Request and done fall in turn, and the drops stop
+    repeat (below(4)) @(posedge clk);
+    @(negedge clk);
+    flush.request <= port_mask_t'(rand32()) & ~(port_mask_t'(1) << port_id);
+    repeat (3) @(posedge clk);
+    #0;
+    if (flush.oq_done) begin
+      fail("flush done still high after the request fell");
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (flush_events[c] - events_before[c] != expected_drops[c]) begin
+        fail($sformatf("class %0d: flush drops after the done", c));
+      end
+    end
+
+    flushing = 1'b0;
+    flushes++;
+    flushed_cells += stored;
+    max_total_after_flush = 0;
+    @(negedge clk);
+    hold_issue = 1'b0;
+    hold_reads = 1'b0;
+  endtask
+
   task automatic configure();
     cfg.glb <= '0;
     cfg.glb.class_enable <= '1;
     cfg.port <= '0;
     cfg.port_up <= '1;
+    flush.request <= '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       class_cfg_t  cls;
       int unsigned kind;
@@ -639,6 +742,14 @@ module mcq_output_queue_tb;
       poison_events[c] = 0;
     end
     poison_permille = 20;
+    hold_issue = 1'b0;
+    hold_reads = 1'b0;
+    last_read_cycle = 0;
+    flushes = 0;
+    flushed_cells = 0;
+    max_total_after_flush = 0;
+    late_fill_done = 1'b0;
+    flushing = 1'b0;
     single_permille = 20;
     double_permille = 10;
     traffic_on = 1'b0;
@@ -659,6 +770,21 @@ module mcq_output_queue_tb;
       @(posedge clk);
       if ((cycle % 3000) == 0) begin
         pick_mode();
+      end
+      // Flushes at random points, and one after a fill late in the run
+      if ((test_name == "output_queue_flush" || test_name == "output_queue_flush_p4") &&
+          (cycle + 6000 < run_cycles) && ((cycle % 2000) == 1000 + 64'(below(8)))) begin
+        flush_queue();
+      end
+      if ((test_name == "output_queue_flush" || test_name == "output_queue_flush_p4") &&
+          !late_fill_done && (cycle >= run_cycles - 5000)) begin
+        late_fill_done = 1'b1;
+        issue_permille = 950;
+        read_permille  = 50;
+        repeat (2000) @(posedge clk);
+        flush_queue();
+        issue_permille = 950;
+        read_permille  = 30;
       end
       if (cycle == reset_at) begin
         rst_n <= 1'b0;
@@ -718,6 +844,22 @@ module mcq_output_queue_tb;
     end
     if (max_total < TOTAL_LIMIT) begin
       fail($sformatf("the queue never filled (peak %0d)", max_total));
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (flush_events[c] != flushed[c]) begin
+        fail($sformatf("class %0d: %0d flush drops for %0d flushed cells", c, flush_events[c],
+                       flushed[c]));
+      end
+    end
+    if (test_name == "output_queue_flush" || test_name == "output_queue_flush_p4") begin
+      if (flushes < 3 || flushed_cells == 0) begin
+        fail("flush stimulus too weak");
+      end
+      if (max_total_after_flush < TOTAL_LIMIT) begin
+        fail($sformatf("the queue did not fill after the last flush (peak %0d)",
+                       max_total_after_flush));
+      end
+      $display("  %0d flushes discarded %0d cells", flushes, flushed_cells);
     end
     $display("  cells out %0d, %0d reads with injected bit errors, %0d of them poisoned",
              cells_out, injections, poisoned_out);

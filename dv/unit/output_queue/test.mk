@@ -9,6 +9,7 @@ OUTPUT_QUEUE_FILES := \
 	rtl/if/mcq_bp_if.sv \
 	rtl/if/mcq_oq_egress_if.sv \
 	rtl/if/mcq_event_if.sv \
+	rtl/if/mcq_flush_if.sv \
 	rtl/common/mcq_secded_enc.sv \
 	rtl/common/mcq_secded_dec.sv \
 	rtl/common/mcq_fifo.sv \
@@ -40,6 +41,23 @@ output_queue_p4_FILES := $(OUTPUT_QUEUE_FILES)
 output_queue_p4_CPP :=
 output_queue_p4_DEFINES := MCQ_NUM_PORTS=4
 output_queue_p4_ARGS := +test=output_queue_p4 +seed=plover +cycles=60000 +verilator+quiet
+
+# Port flushes at random points with cells stored and just landed
+UNIT_TESTS += output_queue_flush
+output_queue_flush_TOP := mcq_output_queue_tb
+output_queue_flush_FILES := $(OUTPUT_QUEUE_FILES)
+output_queue_flush_CPP :=
+output_queue_flush_DEFINES := MCQ_NUM_PORTS=32
+output_queue_flush_ARGS := +test=output_queue_flush +seed=flush_oq_heron +cycles=120000 +verilator+quiet
+output_queue_flush_BUILD := output_queue
+
+UNIT_TESTS += output_queue_flush_p4
+output_queue_flush_p4_TOP := mcq_output_queue_tb
+output_queue_flush_p4_FILES := $(OUTPUT_QUEUE_FILES)
+output_queue_flush_p4_CPP :=
+output_queue_flush_p4_DEFINES := MCQ_NUM_PORTS=4
+output_queue_flush_p4_ARGS := +test=output_queue_flush_p4 +seed=flush_oq_p4_ibis +cycles=60000 +verilator+quiet
+output_queue_flush_p4_BUILD := output_queue_p4
 
 UNIT_TESTS += output_pair
 output_pair_TOP := mcq_output_pair_tb
