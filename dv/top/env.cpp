@@ -58,8 +58,13 @@ Env::Env(const std::string& seed_name, int argc, char** argv)
     for (int p = 0; p < kPorts; ++p) {
         up.emplace_back(p, &store, hash_name(seed_name + "/up" + std::to_string(p)), [this](const std::string& e) { error(e); });
         down.emplace_back(p, hash_name(seed_name + "/down" + std::to_string(p)), [this](const std::string& e) { error(e); });
-        down.back().on_cell = [this](const ReceivedCell& cell) { scoreboard.deliver(cell); };
+        down.back().on_cell = [this](const ReceivedCell& cell) {
+            scoreboard.deliver(cell);
+            const HeaderView header = parse_header(cell.words);
+            admission.on_departure(cell_key(header.src, header.seq), cell.first_cycle);
+        };
     }
+    model.admission = &admission;
 }
 
 Env::~Env() {
@@ -115,7 +120,9 @@ void Env::sample_outputs() {
 
     // Both resets take effect and end two cycles after the pin
     if (core_reset_ && !rst_history_[1]) reset_end_ = cycle;
+    if (!core_reset_ && rst_history_[1]) admission.on_core_reset(cycle);
     core_reset_ = rst_history_[1];
+    if (!preset_active_ && preset_history_[1]) admission.on_core_reset(cycle);
     preset_active_ = preset_history_[1];
     rst_history_[1] = rst_history_[0];
     rst_history_[0] = !rst_n;
@@ -396,7 +403,10 @@ std::vector<Env::CounterCheck> Env::expected_counters(bool exact_tx) {
             for (int k = 0; k < 8; ++k) {
                 uint64_t want = model.predicted.per_class[p][c][k];
                 uint64_t slack = 0;
-                if (k == reg::kRxCells) want = model.passed[p][c] - scoreboard.missing[p][c];
+                if (k == reg::kRxCells) {
+                    slack = model.reset_edge[p][c];
+                    want = model.passed[p][c] - scoreboard.missing[p][c] - slack;
+                }
                 if (k == reg::kTxCells) {
                     want = scoreboard.delivered[p][c];
                     if (!exact_tx) slack = down[p].cut_cells();
@@ -433,6 +443,14 @@ void Env::check_counters(bool exact_tx) {
         msg << ", read " << seen;
         error(msg.str());
     }
+}
+
+void Env::finish_scoreboard() {
+    scoreboard.finish();
+    for (const auto& e : admission.audit()) error(e);
+    std::printf("INFO admission audit: %llu lossy drops and %llu admitted lossy cells checked against the threshold rule\n",
+                static_cast<unsigned long long>(admission.audited_drops()),
+                static_cast<unsigned long long>(admission.audited_admits()));
 }
 
 void Env::check_credits_restored() {

@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "Vmcq_top.h"
+#include "admission_model.h"
 #include "apb.h"
 #include "cell.h"
 #include "links.h"
@@ -46,6 +47,7 @@ public:
     std::vector<std::string> errors;
     Scoreboard scoreboard;
     SwitchModel model;
+    AdmissionModel admission{kPorts};
     std::vector<Upstream> up;
     std::vector<Downstream> down;
     ApbDriver apb;
@@ -87,7 +89,7 @@ public:
     void settle_counters();
     void check_counters(bool exact_tx = true);
     void check_credits_restored();
-    void finish_scoreboard() { scoreboard.finish(); }
+    void finish_scoreboard();
 
     void error(const std::string& text);
     void require(bool condition, const std::string& text) {

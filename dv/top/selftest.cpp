@@ -5,6 +5,7 @@
 #include <cstring>
 #include <sstream>
 
+#include "admission_model.h"
 #include "cell.h"
 #include "links.h"
 #include "oq_model.h"
@@ -379,6 +380,7 @@ std::vector<std::string> run_model_selftest() {
     check_scoreboard(t);
     check_traffic(t);
     check_upstream(t);
+    for (const auto& f : admission_selftest()) t.failures.push_back(f);
     return t.failures;
 }
 

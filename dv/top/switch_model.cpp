@@ -1,5 +1,6 @@
 #include "switch_model.h"
 
+#include <algorithm>
 #include <sstream>
 
 namespace mcq {
@@ -15,9 +16,13 @@ SwitchModel::SwitchModel(int ports, const SwitchConfig* config, CellStore* store
       scoreboard_(scoreboard),
       errors_(std::move(errors)),
       framers_(ports),
-      was_up_(ports, false) {
+      was_up_(ports, false),
+      recent_(ports),
+      in_reset_(ports, false) {
+    reset_edge.resize(ports);
     for (auto& row : passed) row.fill(0);
     for (auto& row : owed) row.fill(0);
+    for (auto& row : reset_edge) row.fill(0);
 }
 
 Verdict SwitchModel::judge(int port, const CellWords& words, int vc, uint64_t up_mask, int& mapped) const {
@@ -99,6 +104,11 @@ void SwitchModel::complete_cell(int port, uint64_t cycle) {
     }
 
     ++passed[port][f.mapped];
+    auto& recent = recent_[port];
+    recent.erase(std::remove_if(recent.begin(), recent.end(),
+                                [&](const std::pair<uint64_t, int>& r) { return r.first + kResetEdge < cycle; }),
+                 recent.end());
+    recent.emplace_back(cycle, f.mapped);
     const HeaderView header = parse_header(f.words);
     Expected cell;
     cell.key = f.key;
@@ -114,6 +124,12 @@ void SwitchModel::complete_cell(int port, uint64_t cycle) {
         std::ostringstream msg;
         msg << "testbench: cell from port " << port << " carries source " << header.src;
         errors_(msg.str());
+    }
+    if (admission) {
+        const uint64_t all_ports = ports_ >= 64 ? ~0ull : (1ull << ports_) - 1;
+        const int copies = __builtin_popcountll(header.fanout & all_ports);
+        admission->on_passed(f.key, port, header.dest, header.mcast, copies, f.mapped, cell.lossy, f.first_cycle, cycle,
+                             admit_params(*config_, f.mapped));
     }
     if (!header.mcast) {
         cell.dest = header.dest;
@@ -140,6 +156,12 @@ void SwitchModel::drop_one_beat_cell(int port, const LinkBeat& beat, uint64_t up
 
 void SwitchModel::on_rx(int port, uint64_t cycle, const LinkBeat& beat, bool core_in_reset, uint64_t up_mask) {
     Framer& f = framers_[port];
+    if (core_in_reset && !in_reset_[port]) {
+        for (const auto& r : recent_[port])
+            if (r.first + kResetEdge >= cycle) ++reset_edge[port][r.second];
+        recent_[port].clear();
+    }
+    in_reset_[port] = core_in_reset;
     if (core_in_reset) {
         if (f.active) {
             f.active = false;
@@ -224,6 +246,7 @@ void SwitchModel::on_credit_pins(int port, uint64_t cycle, bool port_up, bool cr
 void SwitchModel::register_reset() {
     predicted.clear();
     for (auto& row : passed) row.fill(0);
+    for (auto& row : reset_edge) row.fill(0);
 }
 
 }  // namespace mcq

@@ -6,6 +6,7 @@
 #include <unordered_set>
 #include <vector>
 
+#include "admission_model.h"
 #include "cell.h"
 #include "links.h"
 #include "regmap.h"
@@ -49,6 +50,14 @@ public:
     std::vector<std::array<uint64_t, kNumClasses>> passed;
     // Lossless credits still owed to each sender
     std::vector<std::array<int64_t, kNumClasses>> owed;
+    // Cells whose last beat came within kResetEdge cycles before a core reset
+    // took effect. The specification does not say whether the switch admits
+    // them, so RX_CELLS may or may not count them.
+    static constexpr uint64_t kResetEdge = 8;
+    std::vector<std::array<uint64_t, kNumClasses>> reset_edge;
+
+    // Audits lossy admission when set
+    AdmissionModel* admission = nullptr;
 
     uint64_t cells_started = 0;
     uint64_t cells_killed = 0;
@@ -85,6 +94,8 @@ private:
     std::vector<Framer> framers_;
     std::vector<bool> was_up_;
     std::unordered_set<uint64_t> overruns_;
+    std::vector<std::vector<std::pair<uint64_t, int>>> recent_;  // last beat cycle and class
+    std::vector<bool> in_reset_;
 };
 
 }  // namespace mcq
