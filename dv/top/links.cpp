@@ -147,6 +147,27 @@ Downstream::Downstream(int port, uint64_t seed, ErrorSink errors)
     : port_(port), rng_(seed), errors_(std::move(errors)) {}
 
 void Downstream::observe(uint64_t cycle, bool port_up, bool valid, bool sop, bool eop, int vc, const uint32_t* data) {
+    if (link_delay == 0) {
+        receive(cycle, port_up, valid, sop, eop, vc, data);
+        return;
+    }
+    WireBeat beat{core_reset, port_up, valid, sop, eop, vc, {}};
+    for (int w = 0; w < kBeatWords; ++w) beat.data[w] = data[w];
+    wire_.push_back(beat);
+    if (static_cast<int>(wire_.size()) <= link_delay) {
+        now_ = cycle;
+        return;
+    }
+    const WireBeat late = wire_.front();
+    wire_.pop_front();
+    // The receiver learns of the reset with the beats it cut short
+    const bool now_in_reset = core_reset;
+    core_reset = late.core_reset;
+    receive(cycle, late.port_up, late.valid, late.sop, late.eop, late.vc, late.data.data());
+    core_reset = now_in_reset;
+}
+
+void Downstream::receive(uint64_t cycle, bool port_up, bool valid, bool sop, bool eop, int vc, const uint32_t* data) {
     now_ = cycle;
     std::ostringstream msg;
     msg << "output " << port_ << " cycle " << cycle << ": ";
@@ -222,8 +243,23 @@ void Downstream::observe(uint64_t cycle, bool port_up, bool valid, bool sop, boo
 void Downstream::drive(bool& credit_valid, int& credit_vc) {
     credit_valid = false;
     credit_vc = 0;
+    if (link_delay > 0) {
+        // Credits already on the wire arrive whatever the receiver has seen since
+        bool valid = false;
+        int vc = 0;
+        if (up_) pick_credit(valid, vc);
+        credit_wire_.emplace_back(valid, vc);
+        if (static_cast<int>(credit_wire_.size()) <= link_delay) return;
+        credit_valid = credit_wire_.front().first;
+        credit_vc = credit_wire_.front().second;
+        credit_wire_.pop_front();
+        return;
+    }
     if (!up_) return;
+    pick_credit(credit_valid, credit_vc);
+}
 
+void Downstream::pick_credit(bool& credit_valid, int& credit_vc) {
     if (!extra_.empty()) {
         credit_valid = true;
         credit_vc = extra_.front();
@@ -239,6 +275,12 @@ void Downstream::drive(bool& credit_valid, int& credit_vc) {
     credit_queue_.erase(it);
 }
 
-bool Downstream::quiet() const { return !in_cell_ && credit_queue_.empty() && extra_.empty(); }
+bool Downstream::quiet() const {
+    for (const auto& beat : wire_)
+        if (beat.valid) return false;
+    for (const auto& credit : credit_wire_)
+        if (credit.first) return false;
+    return !in_cell_ && credit_queue_.empty() && extra_.empty();
+}
 
 }  // namespace mcq

@@ -106,6 +106,7 @@ public:
     std::array<int, kNumClasses> tx_credits{};  // the switch's TX_CREDITS
     int credit_delay_min = 1;
     int credit_delay_max = 16;
+    int link_delay = 0;  // cycles on the wire in each direction
     bool withhold = false;
     bool core_reset = false;  // rst_n has cut the transmit side
 
@@ -123,10 +124,24 @@ public:
     uint64_t cut_cells() const { return cut_cells_; }
 
 private:
+    struct WireBeat {
+        bool core_reset;
+        bool port_up;
+        bool valid;
+        bool sop;
+        bool eop;
+        int vc;
+        std::array<uint32_t, kBeatWords> data;
+    };
+    void receive(uint64_t cycle, bool port_up, bool valid, bool sop, bool eop, int vc, const uint32_t* data);
+    void pick_credit(bool& credit_valid, int& credit_vc);
+
     int port_;
     Rng rng_;
     ErrorSink errors_;
     uint64_t now_ = 0;
+    std::deque<WireBeat> wire_;
+    std::deque<std::pair<bool, int>> credit_wire_;
 
     bool in_cell_ = false;
     int beat_ = 0;

@@ -88,6 +88,25 @@ void Scoreboard::loosen_pending() {
         for (auto& cell : flow.second) cell.loose = true;
 }
 
+std::vector<Expected> Scoreboard::drop_pending_if(const std::function<bool(const Expected&)>& match,
+                                                 const char* reason) {
+    std::vector<Expected> removed;
+    for (auto& flow : flows_) {
+        auto& cells = flow.second;
+        for (auto it = cells.begin(); it != cells.end();) {
+            if (!match(*it)) {
+                ++it;
+                continue;
+            }
+            index_.erase(index_key(it->key, it->dest));
+            dropped_[it->key] = reason;
+            removed.push_back(*it);
+            it = cells.erase(it);
+        }
+    }
+    return removed;
+}
+
 uint64_t Scoreboard::pending_strict() const {
     uint64_t n = 0;
     for (const auto& flow : flows_)

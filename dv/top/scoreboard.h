@@ -38,6 +38,9 @@ public:
     // Every cell still pending may now vanish without a count
     void loosen_pending();
 
+    // Removes the pending cells that match, as dropped for a counted reason
+    std::vector<Expected> drop_pending_if(const std::function<bool(const Expected&)>& match, const char* reason);
+
     // End of test, after the drain
     void finish();
 

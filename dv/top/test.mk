@@ -2,7 +2,8 @@
 # which simulates about four times faster; the 32-port build runs the cases
 # that need every port. Full-length performance runs are in dv/top/perf.mk.
 
-MCQ_TOP_FILES := $(call list_files,$(RTL_F) $(SVA_F))
+# The RAM access module binds into the RAM wrappers for error injection
+MCQ_TOP_FILES := $(call list_files,$(RTL_F) $(SVA_F)) dv/top/mcq_tb_ram_access.sv
 MCQ_TOP_CPP := $(sort $(wildcard dv/top/*.cpp))
 
 # Declares one top-level test: name, build (top8 or top32), arguments
@@ -61,3 +62,22 @@ $(eval $(call mcq_top_test,perf_queue_n32_l090_short,top32,+seed=perf_queue_n32_
 $(eval $(call mcq_top_test,perf_tput_uniform_short,top32,+seed=perf_tput_uniform +pattern=uniform +slots=2000))
 $(eval $(call mcq_top_test,perf_tput_diagonal_short,top32,+seed=perf_tput_diagonal +pattern=diagonal +slots=2000))
 $(eval $(call mcq_top_test,perf_tput_hotspot_short,top32,+seed=perf_tput_hotspot +pattern=hotspot +slots=2000))
+
+# Admission thresholds, lossless stalls and port_up over long links
+$(eval $(call mcq_top_test,lossy_no_drop,top8,+seed=lossy_no_drop_8p +load=0.8 +cycles=20000))
+$(eval $(call mcq_top_test,admission_threshold,top8,+seed=admission_threshold_8p))
+$(eval $(call mcq_top_test,lossless_hotspot_stall8,top8,+seed=lossless_hotspot_stall_8p +stall=8000))
+$(eval $(call mcq_top_test,lossless_hotspot_stall,top32,+seed=lossless_hotspot_stall_32p +stall=4000))
+$(eval $(call mcq_top_test,port_up_link_delay,top8,+seed=port_up_link_delay_8p +delay=20))
+
+# Port disable: full queues, several ports, right after each reset
+$(eval $(call mcq_top_test,port_disable_full,top32,+seed=port_disable_full_32p +port=17))
+$(eval $(call mcq_top_test,port_disable_full8,top8,+seed=port_disable_full_8p +port=5))
+$(eval $(call mcq_top_test,port_disable_several,top8,+seed=port_disable_several_8p +port=1))
+$(eval $(call mcq_top_test,port_disable_after_reset,top8,+seed=port_disable_after_reset_8p +port=2))
+
+# Memory errors injected into the RAM models
+$(eval $(call mcq_top_test,ecc_ib_data,top8,+seed=ecc_ib_data_8p +ram=ib_data))
+$(eval $(call mcq_top_test,ecc_ib_link,top8,+seed=ecc_ib_link_8p +ram=ib_link))
+$(eval $(call mcq_top_test,ecc_ib_free_list,top8,+seed=ecc_ib_free_list_8p +ram=ib_free_list))
+$(eval $(call mcq_top_test,ecc_oq_data,top8,+seed=ecc_oq_data_8p +ram=oq_data))

@@ -988,6 +988,14 @@ void test_multicast(Env& env, const TestArgs& args) {
 }  // namespace
 
 void test_resets(Env& env, const TestArgs& args);
+void test_port_disable_full(Env& env, const TestArgs& args);
+void test_port_disable_several(Env& env, const TestArgs& args);
+void test_port_disable_after_reset(Env& env, const TestArgs& args);
+void test_lossy_no_drop(Env& env, const TestArgs& args);
+void test_admission_threshold(Env& env, const TestArgs& args);
+void test_lossless_hotspot_stall(Env& env, const TestArgs& args);
+void test_port_up_link_delay(Env& env, const TestArgs& args);
+void test_ecc(Env& env, const TestArgs& args);
 
 const TestEntry* find_test(const std::string& test) {
     static const std::vector<TestEntry> table = {
@@ -1010,6 +1018,14 @@ const TestEntry* find_test(const std::string& test) {
         {"sim_speed", true, test_sim_speed},
         {"perf_queue", true, test_perf_queue},
         {"perf_tput", true, test_perf_tput},
+        {"port_disable_full", true, test_port_disable_full},
+        {"port_disable_several", true, test_port_disable_several},
+        {"port_disable_after_reset", true, test_port_disable_after_reset},
+        {"lossy_no_drop", true, test_lossy_no_drop},
+        {"admission_threshold", true, test_admission_threshold},
+        {"lossless_hotspot_stall", true, test_lossless_hotspot_stall},
+        {"port_up_link_delay", true, test_port_up_link_delay},
+        {"ecc", true, test_ecc},
     };
     const TestEntry* best = nullptr;
     size_t best_length = 0;
