@@ -73,6 +73,7 @@ $(eval $(call mcq_top_test,port_up_link_delay,top8,+seed=port_up_link_delay_8p +
 # Port disable: full queues, several ports, right after each reset
 $(eval $(call mcq_top_test,port_disable_full,top32,+seed=port_disable_full_32p +port=17))
 $(eval $(call mcq_top_test,port_disable_full8,top8,+seed=port_disable_full_8p +port=5))
+$(eval $(call mcq_top_test,port_disable_oq8,top8,+seed=port_disable_oq_8p +port=3))
 $(eval $(call mcq_top_test,port_disable_several,top8,+seed=port_disable_several_8p +port=1))
 $(eval $(call mcq_top_test,port_disable_after_reset,top8,+seed=port_disable_after_reset_8p +port=2))
 

@@ -990,6 +990,7 @@ void test_multicast(Env& env, const TestArgs& args) {
 void test_resets(Env& env, const TestArgs& args);
 void test_port_disable_full(Env& env, const TestArgs& args);
 void test_port_disable_several(Env& env, const TestArgs& args);
+void test_port_disable_oq(Env& env, const TestArgs& args);
 void test_port_disable_after_reset(Env& env, const TestArgs& args);
 void test_lossy_no_drop(Env& env, const TestArgs& args);
 void test_admission_threshold(Env& env, const TestArgs& args);
@@ -1020,6 +1021,7 @@ const TestEntry* find_test(const std::string& test) {
         {"perf_tput", true, test_perf_tput},
         {"port_disable_full", true, test_port_disable_full},
         {"port_disable_several", true, test_port_disable_several},
+        {"port_disable_oq", true, test_port_disable_oq},
         {"port_disable_after_reset", true, test_port_disable_after_reset},
         {"lossy_no_drop", true, test_lossy_no_drop},
         {"admission_threshold", true, test_admission_threshold},

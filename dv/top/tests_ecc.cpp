@@ -57,6 +57,34 @@ void expect_irq_cause(Env& env, uint32_t cause, bool want, const std::string& wh
     env.require(!env.irq(), where + ": irq still high after IRQ_STATUS was cleared");
 }
 
+// Error logs: status and location of log n
+constexpr uint32_t kEccLogBase = 0x0040;
+enum EccLog { kLogIbData = 0, kLogIbDataBad = 1, kLogIbPointer = 2, kLogIbPointerBad = 3, kLogOqData = 4, kLogOqDataBad = 5 };
+
+// The log holds the first error with its port, and OVERFLOW when more came
+// (errors is zero where their number is the design's choice).
+// For output-queue data the beat and lane are those we corrupted. A write of
+// one to VALID clears the log.
+void check_log(Env& env, int log, int port, int errors, int beat, int lane, const std::string& where) {
+    const uint32_t status_addr = kEccLogBase + 8 * static_cast<uint32_t>(log);
+    const uint32_t status = env.read(status_addr);
+    const uint32_t location = env.read(status_addr + 4);
+    std::printf("INFO %s: log %d status 0x%08x location 0x%08x\n", where.c_str(), log, status, location);
+    std::ostringstream prefix;
+    prefix << where << ": error log " << log << " ";
+    env.require((status & 1) == 1, prefix.str() + "not VALID");
+    env.require(((status >> 8) & 0x1F) == static_cast<uint32_t>(port), prefix.str() + "names another port");
+    if (errors > 0)
+        env.require(((status >> 1) & 1) == (errors > 1 ? 1u : 0u), prefix.str() + "OVERFLOW does not match the error count");
+    if (beat >= 0) {
+        env.require(((location >> 12) & 3) == static_cast<uint32_t>(beat), prefix.str() + "BEAT is not the corrupted bank");
+        env.require(((location >> 16) & 7) == static_cast<uint32_t>(lane), prefix.str() + "LANE is not the corrupted lane");
+        env.require((location >> 24) != 0, prefix.str() + "SYNDROME is zero");
+    }
+    env.write(status_addr, 1);
+    env.require(env.read(status_addr) == 0 && env.read(status_addr + 4) == 0, prefix.str() + "not cleared by a write of one");
+}
+
 std::vector<uint64_t> pending_keys(Env& env, const std::function<bool(const Expected&)>& match) {
     // Visits the pending cells and removes none
     std::vector<uint64_t> keys;
@@ -94,6 +122,7 @@ void input_buffer_case(Env& env, const RamInstance& ram, const std::vector<int>&
         if (corrected != static_cast<uint64_t>(kCells))
             env.error(std::string(name) + ": ECC_CORRECTED should count one per cell read with a corrected beat");
         expect_irq_cause(env, kIrqEccCorrected, true, name);
+        check_log(env, kLogIbData, input, kCells, -1, -1, name);
         return;
     }
 
@@ -108,11 +137,12 @@ void input_buffer_case(Env& env, const RamInstance& ram, const std::vector<int>&
     }
     env.require(corrected == 0, std::string(name) + ": a double-bit error was counted as corrected");
     expect_irq_cause(env, kIrqEccUncorrectable, true, name);
+    check_log(env, kLogIbDataBad, input, kCells, -1, -1, name);
 }
 
 // Cells of class 0 for `output` held in its output queue by a zero pacer rate
-void output_queue_case(Env& env, const RamInstance& ram, const std::vector<int>& bits, int output, bool correctable,
-                       const char* name) {
+void output_queue_case(Env& env, const RamInstance& ram, int bank, int lane, const std::vector<int>& bits, int output,
+                       bool correctable, const char* name) {
     const uint32_t rate_addr = reg::port_base(output) + reg::kRateInc;
     env.write(rate_addr, 0);
     env.run(40);
@@ -138,6 +168,7 @@ void output_queue_case(Env& env, const RamInstance& ram, const std::vector<int>&
         if (corrected != held.size())
             env.error(std::string(name) + ": ECC_CORRECTED should count one per cell read with a corrected beat");
         expect_irq_cause(env, kIrqEccCorrected, true, name);
+        check_log(env, kLogOqData, output, static_cast<int>(held.size()), bank, lane, name);
         return;
     }
     const std::set<uint64_t> held_set(held.begin(), held.end());
@@ -151,6 +182,7 @@ void output_queue_case(Env& env, const RamInstance& ram, const std::vector<int>&
     }
     env.require(corrected == 0, std::string(name) + ": a double-bit error was counted as corrected");
     expect_irq_cause(env, kIrqEccUncorrectable, true, name);
+    check_log(env, kLogOqDataBad, output, static_cast<int>(held.size()), bank, lane, name);
 }
 
 }  // namespace
@@ -192,8 +224,8 @@ void test_ecc(Env& env, const TestArgs& args) {
     } else if (which == "oq_data") {
         const RamInstance& bank0 = one_ram(port_path(output, "u_output_queue.g_bank[0].u_bank"));
         const RamInstance& bank2 = one_ram(port_path(output, "u_output_queue.g_bank[2].u_bank"));
-        output_queue_case(env, bank0, {0 * kLaneCodeBits + 63}, output, true, "output queue single-bit");
-        output_queue_case(env, bank2, {7 * kLaneCodeBits + 1, 7 * kLaneCodeBits + 70}, output, false,
+        output_queue_case(env, bank0, 0, 0, {0 * kLaneCodeBits + 63}, output, true, "output queue single-bit");
+        output_queue_case(env, bank2, 2, 7, {7 * kLaneCodeBits + 1, 7 * kLaneCodeBits + 70}, output, false,
                           "output queue double-bit");
     } else if (which == "ib_link") {
         // One VOQ of twelve cells: every link read meets the error
@@ -217,6 +249,7 @@ void test_ecc(Env& env, const TestArgs& args) {
             env.error("ECC_CORRECTED after single-bit link errors outside one to two per cell");
         env.model.predicted.per_port[input][reg::kEccCorrected] += corrected;
         expect_irq_cause(env, kIrqEccCorrected, corrected > 0, "link single-bit");
+        check_log(env, kLogIbPointer, input, static_cast<int>(corrected), -1, -1, "link single-bit");
         // Nothing was enqueued at the input since the flip, so a second flip restores every word
         flip_every_word(link, {4});
 
@@ -236,6 +269,7 @@ void test_ecc(Env& env, const TestArgs& args) {
         env.model.predicted.per_class[input][0][reg::kQuarantineDrops] += lost.size();
         std::printf("MEASURE ecc_ib_link: quarantine of a VOQ of %d cells dropped %zu\n", kCells, lost.size());
         expect_irq_cause(env, kIrqEccUncorrectable, true, "link double-bit");
+        check_log(env, kLogIbPointerBad, input, 0, -1, -1, "link double-bit");
         flip_every_word(link, {2, 9});
         for (int k = 0; k < 4; ++k) env.make_cell(input, output, 0);
         env.run(1000);
@@ -261,6 +295,7 @@ void test_ecc(Env& env, const TestArgs& args) {
             env.error("ECC_CORRECTED after single-bit free-list errors not one per allocation");
         env.model.predicted.per_port[input][reg::kEccCorrected] += corrected;
         expect_irq_cause(env, kIrqEccCorrected, true, "free list single-bit");
+        check_log(env, kLogIbPointer, input, static_cast<int>(corrected), -1, -1, "free list single-bit");
         // The entries not yet read keep their error, so the input takes no more cells
     } else {
         throw TestFailure("unknown +ram=" + which);

@@ -296,14 +296,18 @@ void test_port_up_link_delay(Env& env, const TestArgs& args) {
     finish(env, 400000, false);
 
     // preset_n with credits on the wires: every port falls, then the registers
-    // are written again. The senders pause first, so that no cell is on a wire
-    // when the counters are cleared, and the testbench forgets the old class
-    // settings only once the credits on the wires have arrived.
+    // are written again. The senders pause first and the queues empty, so no
+    // cell is on a wire or in a queue when the counters are cleared, and the
+    // testbench forgets the old class settings only once the credits on the
+    // wires have arrived.
     traffic_between(env, everyone, everyone, 0.7, {1, 1, 1, 0, 0, 0, 0, 0});
     env.run(2000);
     env.traffic.reset();
     for (auto& u : env.up) u.paused = true;
     env.run(static_cast<uint64_t>(2 * delay + 10));
+    // The queues empty, and preset_n comes while the last credits are on the wires
+    if (!env.run_until([&] { return env.scoreboard.pending() == 0; }, 20000))
+        throw TestFailure("cells still pending before preset_n");
     env.preset_n = false;
     env.run_until([&] { return env.register_reset(); }, 4);
     env.scoreboard.loosen_pending();

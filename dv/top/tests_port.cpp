@@ -38,6 +38,10 @@ void configure_disable(Env& env) {
 
 uint32_t read_port_status(Env& env, int p) { return env.read(reg::port_base(p) + reg::kPortStatus); }
 
+// PORT_STATUS: PORT_UP, ENABLED, DISABLED
+constexpr uint32_t kStatusUp = 0x3;
+constexpr uint32_t kStatusDisabled = 0x4;
+
 struct DisablePlan {
     uint64_t disabled = 0;
     int voq_lossless_at_port = kReserve;  // at each disabled input, all of its reserve
@@ -105,12 +109,18 @@ void disable_under_traffic(Env& env, const DisablePlan& plan) {
     }
     if (!env.run_until([&] { return (env.up_mask() & plan.disabled) == 0; }, 8))
         env.error("port_up still high 8 cycles after the disable write");
-    env.run(plan.flush_wait);
+
+    // PORT_STATUS.DISABLED ends the sequence, and then every flush drop is counted
     for (int p : gone) {
-        const uint32_t status = read_port_status(env, p);
-        if (status & 3) {
+        const uint64_t start = env.cycle;
+        uint32_t status = 0;
+        while ((status = read_port_status(env, p)) != kStatusDisabled && env.cycle < start + plan.flush_wait) env.run(20);
+        std::printf("INFO port %d reports disabled %llu cycles after the write\n", p,
+                    static_cast<unsigned long long>(env.cycle - disable_cycle));
+        if (status != kStatusDisabled) {
             std::ostringstream msg;
-            msg << "PORT_STATUS of disabled port " << p << " reads 0x" << std::hex << status;
+            msg << "PORT_STATUS of disabled port " << p << " reads 0x" << std::hex << status << " after "
+                << std::dec << plan.flush_wait << " cycles";
             env.error(msg.str());
         }
     }
@@ -123,6 +133,8 @@ void disable_under_traffic(Env& env, const DisablePlan& plan) {
     // Enable again, release the held classes and the downstream, and send to and from every port
     for (int p : gone) env.down[p].withhold = false;
     env.enable_ports(gone);
+    for (int p : gone)
+        env.require(read_port_status(env, p) == kStatusUp, "PORT_STATUS of port " + std::to_string(p) + " after the enable");
     set_oq_limit(env, kVoqLossless, 256);
     set_oq_limit(env, kVoqLossy, 256);
     env.admission.hold(-1, ~0ull, kVoqLossy, held_from, env.cycle);
@@ -152,6 +164,20 @@ void test_port_disable_full(Env& env, const TestArgs& args) {
     DisablePlan plan;
     const int port = static_cast<int>(args.number("port", static_cast<uint64_t>(env.ports / 2 + 1)));
     plan.disabled = port_bit(port);
+    disable_under_traffic(env, plan);
+}
+
+// One port disabled with only its output queue full: no cell waits at its
+// input or for it at another input
+void test_port_disable_oq(Env& env, const TestArgs& args) {
+    configure_disable(env);
+    bring_up(env, ports_except(env, 0));
+    DisablePlan plan;
+    plan.disabled = port_bit(static_cast<int>(args.number("port", 3)) % env.ports);
+    plan.voq_lossless_at_port = 0;
+    plan.voq_lossy_at_port = 0;
+    plan.voq_lossless_for_port = 0;
+    plan.voq_lossy_for_port = 0;
     disable_under_traffic(env, plan);
 }
 
@@ -203,7 +229,7 @@ void test_port_disable_after_reset(Env& env, const TestArgs& args) {
         throw TestFailure("the other ports did not come up after rst_n");
     env.run(400);
     env.require(!((env.up_mask() >> port) & 1), "port disabled in the first cycle after rst_n came up");
-    env.require((read_port_status(env, port) & 3) == 0, "PORT_STATUS of the port disabled after rst_n");
+    env.require(read_port_status(env, port) == kStatusDisabled, "PORT_STATUS of the port disabled after rst_n");
 
     // Traffic elsewhere, then the port back
     background(env, others, 0.5, {1, 1, 0, 0, 1, 0, 0, 0});
@@ -214,6 +240,7 @@ void test_port_disable_after_reset(Env& env, const TestArgs& args) {
     finish(env);
 
     // preset_n, then PORT_CTRL of the port set in the first cycle after it ends
+    std::printf("INFO preset_n at cycle %llu\n", static_cast<unsigned long long>(env.cycle));
     for (auto& u : env.up) u.paused = true;
     env.run(40);
     env.preset_n = false;
@@ -239,10 +266,15 @@ void test_port_disable_after_reset(Env& env, const TestArgs& args) {
         env.error("port enabled in the first cycle after preset_n did not come up");
     env.require((env.up_mask() & ~port_bit(port)) == 0, "a port came up after preset_n that was not enabled");
 
-    // Configure again, and the port carries traffic with the others
+    // Configure again, and the port carries traffic with the others. The port
+    // advertised credits for the reset classes, so it goes down first.
+    std::printf("INFO port %d up again at cycle %llu\n", port, static_cast<unsigned long long>(env.cycle));
+    env.config.ports[port].enable = false;
+    env.write(reg::port_base(port) + reg::kPortCtrl, 0);
+    if (!env.run_until([&] { return read_port_status(env, port) == kStatusDisabled; }, 4000))
+        env.error("PORT_STATUS.DISABLED not set after the disable");
     env.config = saved;
     for (auto& p : env.config.ports) p.enable = false;
-    env.config.ports[port].enable = true;
     env.apply_config();
     env.enable_ports(everyone);
     for (auto& u : env.up) u.paused = false;
