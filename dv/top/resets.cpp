@@ -39,7 +39,8 @@ std::vector<RegisterReset> reset_values(int ports) {
         list.push_back({base + reg::kPortCtrl, 0});
         list.push_back({base + reg::kRateInc, 0x10000});
         list.push_back({base + reg::kClassMap, reg::kIdentityMap});
-        list.push_back({base + reg::kPortStatus, 0});
+        // DISABLED once the disable sequence that follows preset_n has ended
+        list.push_back({base + reg::kPortStatus, 0x4});
     }
     return list;
 }
@@ -169,6 +170,13 @@ void test_resets(Env& env, const TestArgs& args) {
     std::printf("INFO preset_n asserted at cycle %llu\n", static_cast<unsigned long long>(env.cycle));
     env.preset_n = false;
     env.run_until([&] { return env.register_reset(); }, 4);
+    // Every port runs the disable sequence when preset_n ends and counts what
+    // it discards from zero, at the input or the output queue of each cell
+    std::vector<Expected> in_flight;
+    env.scoreboard.drop_pending_if([&](const Expected& cell) {
+        in_flight.push_back(cell);
+        return false;
+    }, "");
     env.scoreboard.loosen_pending();
     env.apb.idle_chance = 0.0;
     env.apb.start(reg::kPortUpMin, false, 0);
@@ -181,6 +189,10 @@ void test_resets(Env& env, const TestArgs& args) {
     env.run(2);
     env.model.register_reset();
     env.scoreboard.reset_counts();
+    for (const auto& cell : in_flight) {
+        ++env.model.flush_slack[cell.src][cell.cls];
+        if (cell.dest != cell.src) ++env.model.flush_slack[cell.dest][cell.cls];
+    }
     config = SwitchConfig(env.ports);
     for (int p = 0; p < env.ports; ++p) {
         env.up[p].lossless.fill(false);
@@ -195,7 +207,12 @@ void test_resets(Env& env, const TestArgs& args) {
     env.up[probe].send_while_down = false;
 
     for (const auto& r : reset_values(env.ports)) {
-        const uint32_t seen = env.read(r.addr);
+        uint32_t seen = env.read(r.addr);
+        if ((r.addr & 0x1F) == reg::kPortStatus && r.addr >= reg::port_base(0))
+            for (int k = 0; k < 200 && seen != r.value; ++k) {
+                env.run(20);
+                seen = env.read(r.addr);
+            }
         if (seen != r.value) {
             std::ostringstream msg;
             msg << "after preset_n register 0x" << std::hex << r.addr << " reads 0x" << seen << ", reset value 0x"

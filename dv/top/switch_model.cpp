@@ -20,9 +20,12 @@ SwitchModel::SwitchModel(int ports, const SwitchConfig* config, CellStore* store
       recent_(ports),
       in_reset_(ports, false) {
     reset_edge.resize(ports);
+    flush_slack.resize(ports);
+    for (auto& row : flush_slack) row.fill(0);
     for (auto& row : passed) row.fill(0);
     for (auto& row : owed) row.fill(0);
     for (auto& row : reset_edge) row.fill(0);
+    for (auto& row : flush_slack) row.fill(0);
 }
 
 Verdict SwitchModel::judge(int port, const CellWords& words, int vc, uint64_t up_mask, int& mapped) const {
@@ -247,6 +250,7 @@ void SwitchModel::register_reset() {
     predicted.clear();
     for (auto& row : passed) row.fill(0);
     for (auto& row : reset_edge) row.fill(0);
+    for (auto& row : flush_slack) row.fill(0);
 }
 
 }  // namespace mcq

@@ -55,6 +55,10 @@ public:
     // them, so RX_CELLS may or may not count them.
     static constexpr uint64_t kResetEdge = 8;
     std::vector<std::array<uint64_t, kNumClasses>> reset_edge;
+    // Cells a flush may have discarded without the pins showing where they
+    // were stored, at their input or in the output queue, so FLUSH_DROPS of
+    // either port may count them
+    std::vector<std::array<uint64_t, kNumClasses>> flush_slack;
 
     // Audits lossy admission when set
     AdmissionModel* admission = nullptr;
