@@ -66,6 +66,10 @@ module mcq_ingress_buffer
   logic                                          ecc_uncorrected;
   logic       [    EVENT_W-1:0]                  ptr_corrected_pending;
   logic       [    EVENT_W-1:0]                  ptr_uncorrected_pending;
+  ecc_where_t                                    ecc_where;
+  ecc_where_t                                    free_list_where;
+  ecc_where_t                                    link_where;
+  ecc_where_t                                    ptr_where;
 
   assign verdict_attr.lossless = admit.verdict_lossless;
   assign verdict_attr.credit   = admit.verdict_credit;
@@ -107,7 +111,8 @@ module mcq_ingress_buffer
       .free_addr      (free_addr),
       .lost_valid     (admit.lost_valid),
       .ptr_corrected  (free_list_corrected),
-      .ptr_uncorrected(free_list_uncorrected)
+      .ptr_uncorrected(free_list_uncorrected),
+      .ptr_where      (free_list_where)
   );
 
   mcq_ingress_buffer_queue u_queue (
@@ -130,7 +135,8 @@ module mcq_ingress_buffer
       .deq_attr       (deq_attr),
       .count          (count),
       .ptr_corrected  (link_corrected),
-      .ptr_uncorrected(link_uncorrected)
+      .ptr_uncorrected(link_uncorrected),
+      .ptr_where      (link_where)
   );
 
   mcq_ingress_buffer_read u_read (
@@ -150,7 +156,8 @@ module mcq_ingress_buffer
       .free_class     (free_class),
       .free_attr      (free_attr),
       .ecc_corrected  (ecc_corrected),
-      .ecc_uncorrected(ecc_uncorrected)
+      .ecc_uncorrected(ecc_uncorrected),
+      .ecc_where      (ecc_where)
   );
 
   assign admit.free_valid    = free_valid;
@@ -213,6 +220,17 @@ module mcq_ingress_buffer
     end
   end
 
+  // Location of the latest pointer error, the free list's when both report
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ptr_where <= '0;
+    end else if (free_list_corrected || free_list_uncorrected) begin
+      ptr_where <= free_list_where;
+    end else if (link_corrected || link_uncorrected) begin
+      ptr_where <= link_where;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       events.buffer <= '0;
@@ -221,6 +239,8 @@ module mcq_ingress_buffer
       events.buffer.ecc_uncorrected <= ecc_uncorrected;
       events.buffer.ptr_corrected   <= ptr_corrected_pending != '0;
       events.buffer.ptr_uncorrected <= ptr_uncorrected_pending != '0;
+      events.buffer.ecc_where       <= (ecc_corrected || ecc_uncorrected) ? ecc_where : '0;
+      events.buffer.ptr_where       <= ptr_where;
     end
   end
 

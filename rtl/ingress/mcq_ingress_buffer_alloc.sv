@@ -25,7 +25,8 @@ module mcq_ingress_buffer_alloc
     // Errors in free-list entries
     output logic lost_valid,
     output logic ptr_corrected,
-    output logic ptr_uncorrected
+    output logic ptr_uncorrected,
+    output ecc_where_t ptr_where
 );
 
   localparam int unsigned PREFETCH_DEPTH = 2;
@@ -131,6 +132,30 @@ module mcq_ingress_buffer_alloc
   // Read ahead while the prefetch, counting the read in flight, has room
   assign read_issue = (stored != '0)
       && ((32'(prefetch_count) + 32'(read_inflight)) < PREFETCH_DEPTH);
+
+  // Error location for the log: free-list slot and syndrome
+  ib_addr_t read_slot;
+  logic [PTR_CODE_W-IB_ADDR_W-1:0] read_syndrome;
+
+  always_ff @(posedge clk) begin
+    if (read_issue) begin
+      read_slot <= read_ptr;
+    end
+  end
+
+  for (genvar k = 0; k < PTR_CODE_W - IB_ADDR_W - 1; k++) begin : g_syndrome
+    localparam ib_addr_t COVER = IB_ADDR_W'(mcq_secded_pkg::cover_mask(IB_ADDR_W, k));
+
+    assign read_syndrome[k] = ^(read_code[IB_ADDR_W-1:0] & COVER) ^ read_code[IB_ADDR_W+k];
+  end
+
+  assign read_syndrome[PTR_CODE_W-IB_ADDR_W-1] = ^read_code;
+  assign ptr_where = '{
+          address: ECC_ADDR_W'(read_slot),
+          beat: ECC_RAM_FREE_LIST,
+          lane: '0,
+          syndrome: ECC_SYNDROME_W'(read_syndrome)
+      };
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -40,7 +40,8 @@ module mcq_ingress_buffer_queue
 
     // Link pointer errors
     output logic ptr_corrected,
-    output logic ptr_uncorrected
+    output logic ptr_uncorrected,
+    output ecc_where_t ptr_where
 );
 
   typedef logic [IB_COUNT_W-1:0] len_t;
@@ -222,6 +223,28 @@ module mcq_ingress_buffer_queue
 
   assign ptr_corrected   = s3_valid && s3_single;
   assign ptr_uncorrected = s3_valid && s3_double;
+
+  // Error location for the log: the cell whose link was read, and syndrome
+  ib_addr_t s3_addr;
+  logic [PTR_CODE_W-IB_ADDR_W-1:0] s3_syndrome;
+
+  always_ff @(posedge clk) begin
+    s3_addr <= s2_head;
+  end
+
+  for (genvar k = 0; k < PTR_CODE_W - IB_ADDR_W - 1; k++) begin : g_syndrome
+    localparam ib_addr_t COVER = IB_ADDR_W'(mcq_secded_pkg::cover_mask(IB_ADDR_W, k));
+
+    assign s3_syndrome[k] = ^(link_read_code[IB_ADDR_W-1:0] & COVER) ^ link_read_code[IB_ADDR_W+k];
+  end
+
+  assign s3_syndrome[PTR_CODE_W-IB_ADDR_W-1] = ^link_read_code;
+  assign ptr_where = '{
+          address: ECC_ADDR_W'(s3_addr),
+          beat: ECC_RAM_LINK,
+          lane: '0,
+          syndrome: ECC_SYNDROME_W'(s3_syndrome)
+      };
 
   // Enqueue stage 0 on an even phase: length, head of an empty queue, tail read
   always_ff @(posedge clk) begin

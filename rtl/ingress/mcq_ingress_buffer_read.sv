@@ -31,7 +31,8 @@ module mcq_ingress_buffer_read
 
     // Data errors, one event per read-out
     output logic ecc_corrected,
-    output logic ecc_uncorrected
+    output logic ecc_uncorrected,
+    output ecc_where_t ecc_where
 );
 
   localparam int unsigned PLANES = 2;
@@ -160,6 +161,84 @@ module mcq_ingress_buffer_read
       end
     end
   end
+
+  // Error location for the log. Each plane keeps the first failing beat of its
+  // cell, replaced once by an uncorrectable one, with the code word of its
+  // first failing lane. The syndrome is formed from that word in the cycle
+  // the error event is shown.
+  localparam int unsigned LANE_CHECK_W = LANE_CODE_W - LANE_W - 1;
+
+  logic     [     PLANES-1:0]                  kept_error;
+  logic     [     PLANES-1:0]                  kept_double;
+  logic     [     PLANES-1:0][ ECC_LANE_W-1:0] kept_lane;
+  logic     [     PLANES-1:0][     BEAT_W-1:0] kept_beat;
+  ib_addr_t [     PLANES-1:0]                  kept_addr;
+  logic     [     PLANES-1:0][LANE_CODE_W-1:0] kept_code;
+  logic                                        shown_plane;
+  logic     [LANE_CODE_W-1:0]                  shown_code;
+  logic     [ LANE_CHECK_W:0]                  shown_syndrome;
+
+  for (genvar p = 0; p < PLANES; p++) begin : g_where
+    logic                  beat_error;
+    logic                  beat_double;
+    logic [ECC_LANE_W-1:0] lane;
+    logic                  take;
+
+    assign beat_error = (lane_single[p] != '0) || (lane_double[p] != '0);
+    assign beat_double = (lane_double[p] != '0);
+    assign take = data_valid[p] && beat_error &&
+        (data_beat[p] == '0 || !kept_error[p] || (beat_double && !kept_double[p]));
+
+    always_comb begin
+      lane = '0;
+      for (int k = LANES - 1; k >= 0; k--) begin
+        if (beat_double ? lane_double[p][k] : lane_single[p][k]) begin
+          lane = ECC_LANE_W'(k);
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        kept_error[p]  <= 1'b0;
+        kept_double[p] <= 1'b0;
+      end else if (data_valid[p]) begin
+        kept_error[p]  <= take || (data_beat[p] != '0 && kept_error[p]);
+        kept_double[p] <= take ? beat_double : (data_beat[p] != '0 && kept_double[p]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (take) begin
+        kept_lane[p] <= lane;
+        kept_beat[p] <= data_beat[p];
+        kept_addr[p] <= cell_addr[p];
+        kept_code[p] <= data_code[p][32'(lane)*LANE_CODE_W+:LANE_CODE_W];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cell_done[0] || cell_done[1]) begin
+      shown_plane <= cell_done[1];
+    end
+  end
+
+  assign shown_code = kept_code[shown_plane];
+
+  for (genvar k = 0; k < LANE_CHECK_W; k++) begin : g_syndrome
+    localparam logic [LANE_W-1:0] COVER = LANE_W'(mcq_secded_pkg::cover_mask(LANE_W, k));
+
+    assign shown_syndrome[k] = ^(shown_code[LANE_W-1:0] & COVER) ^ shown_code[LANE_W+k];
+  end
+
+  assign shown_syndrome[LANE_CHECK_W] = ^shown_code;
+  assign ecc_where = '{
+          address: ECC_ADDR_W'(kept_addr[shown_plane]),
+          beat: kept_beat[shown_plane],
+          lane: kept_lane[shown_plane],
+          syndrome: shown_syndrome
+      };
 
   // Read-out
   always_ff @(posedge clk) begin
