@@ -77,8 +77,12 @@ that the covering test is not in place yet.
      - A per-port ``port_up`` output. While it is low both link partners
        clear their credit state.
      - Top tests ``resets`` and ``resets8`` (each reset alone in mid-traffic
-       with credits held by the partners). Port disable with a flush is not
-       built yet.
+       with credits held by the partners). The disable sequence in unit tests
+       ``csr_flush_p4`` and ``csr_flush_p32`` (port_up stays low through the
+       drain and flush, re-enable and core reset inside the sequence, register
+       reset) and ``output_queue_flush`` and ``output_queue_flush_p4`` (flush
+       with cells stored and just landed, drops per class, refill afterwards).
+       The input-buffer part of the flush is not built.
    * - 7
      - A port disabled while a queued multicast cell named it stayed in the
        cell's residue when the cell reached the head, so the queue stopped.

@@ -713,7 +713,8 @@ Port ``p`` has its registers at 0x0800 + 0x20 × ``p``.
      - [0] RO ``PORT_UP``, [1] RO ``ENABLED``, [2] RO ``DISABLED``
      - 0, 0, 0
      - ``port_up``, the configured enable, and the port down with no disable
-       sequence under way
+       sequence under way. ``DISABLED`` is zero during ``preset_n`` and
+       becomes one when the flush that follows it has finished.
 
 Counters
 ~~~~~~~~

@@ -3,8 +3,9 @@
 // The APB front end hands each transfer to the register block or to the
 // counter block, whichever owns the address. Events from every port are
 // registered once here and feed both the counters and the interrupt causes.
-// Everything in this unit is reset by csr_rst_n only, and core_rst_n only
-// takes port_up down.
+// Everything in this unit is reset by csr_rst_n only. core_rst_n takes
+// port_up down and ends a disable sequence, because the core reset empties the
+// queues itself.
 module mcq_csr
   import mcq_pkg::*;
 (

@@ -97,12 +97,20 @@ module mcq_csr_chk
     ))
     else $error("mcq_csr: port_up of port %0d rose before its disable sequence ended", p);
 
+    int unsigned sequence_cycles;
+
+    always_ff @(posedge clk) begin
+      if (!csr_rst_n || port_up[p] || port_down[p]) begin
+        sequence_cycles <= 0;
+      end else begin
+        sequence_cycles <= sequence_cycles + 1;
+      end
+    end
+
     drain_before_flush :
     assert property (@(posedge clk) disable iff (!csr_rst_n) $rose(
         flush_request[p]
-    ) |-> $past(
-        !port_up[p] && !port_down[p], FLUSH_DRAIN_CYCLES
-    ))
+    ) |-> sequence_cycles >= FLUSH_DRAIN_CYCLES)
     else $error("mcq_csr: flush of port %0d started before the drain time", p);
 
     request_waits_for_answers :
