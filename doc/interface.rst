@@ -622,18 +622,14 @@ cycle, the lowest port number is logged and ``OVERFLOW`` is set. A write of
 one to ``VALID`` clears ``VALID``, ``OVERFLOW`` and the fields, and an error in
 the cycle of the clear is logged as the first after it.
 
-An error is one read of a beat (data) or of a pointer in which some lane was
-wrong, the same unit that ``ECC_CORRECTED`` counts. The log records the first
-failing lane, an uncorrectable lane before a corrected one, and a read with
-both is logged only as uncorrectable. The logs raise no interrupt of their
-own: ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` in ``IRQ_STATUS`` are set by
-every error, logged or not.
-
-.. note::
-
-   The input buffer does not report error locations yet, so logs 0 to 3 record
-   the port of each error with a zero location.
-
+An error is one read in which some lane was wrong: a beat read from an output
+queue, a cell read out of an input buffer, or a pointer. The log records the
+first failing lane of the first failing beat, and an uncorrectable lane or
+beat is recorded before a corrected one, so a read with both is logged only as
+uncorrectable. When the free list and the next pointers of one input report
+in the same cycle, the free list's location is logged. The logs raise no
+interrupt of their own: ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` in
+``IRQ_STATUS`` are set by every error, logged or not.
 
 Class registers
 ~~~~~~~~~~~~~~~
