@@ -15,7 +15,8 @@ module mcq_tb_ram_access #(
 
   // Inverts one stored bit. The C++ side selects the instance with svSetScope.
   function automatic int mcq_tb_ram_flip(input int address, input int bit_index);
-    if (address < 0 || address >= int'(DEPTH) || bit_index < 0 || bit_index >= int'(WIDTH)) return 0;
+    if (address < 0 || address >= int'(DEPTH) || bit_index < 0 || bit_index >= int'(WIDTH))
+      return 0;
     g_model.memory[address][bit_index] = ~g_model.memory[address][bit_index];
     return 1;
   endfunction
