@@ -146,6 +146,9 @@ module mcq_output_queue_tb;
   bit issue_cell_valid;
   cell_t issue_cell;
   logic [1:0] read_error_kind;
+  ecc_where_t read_where;
+  ecc_where_t where_expected[$];
+  longint unsigned wheres_checked;
 
   // Beat being checked on the egress side
   read_t out_read;
@@ -192,6 +195,7 @@ module mcq_output_queue_tb;
     end
     drop_pending = 1'b0;
     out_beat = 0;
+    where_expected.delete();
     first_after_reset = 1'b1;
     cycles_out_of_reset = 0;
     // Reads cut off by a reset never report their injected errors
@@ -230,6 +234,39 @@ module mcq_output_queue_tb;
       mask[lane*LANE_CODE_W+below(LANE_CODE_W)] = 1'b1;
     end
     return mask;
+  endfunction
+
+  // Hamming position of code bit i of a lane: data bits at the positions that
+  // are not powers of two, check bit k at 2**k, overall parity at zero
+  function automatic int unsigned code_position(int unsigned i);
+    if (i < LANE_W) return mcq_secded_pkg::data_position(i);
+    if (i < LANE_CODE_W - 1) return 1 << (i - LANE_W);
+    return 0;
+  endfunction
+
+  // Error log location of a read with these flips: the lowest flipped lane,
+  // its parity above the XOR of the flipped positions
+  function automatic ecc_where_t expected_where(int unsigned bank, oq_addr_t address,
+                                                logic [BEAT_CODE_W-1:0] mask);
+    ecc_where_t where;
+    int unsigned lane;
+    int unsigned syndrome;
+    bit parity;
+    lane = 0;
+    while (mask[lane*LANE_CODE_W+:LANE_CODE_W] == '0) lane++;
+    syndrome = 0;
+    parity = 1'b0;
+    for (int i = 0; i < LANE_CODE_W; i++) begin
+      if (mask[lane*LANE_CODE_W+i]) begin
+        syndrome ^= code_position(i);
+        parity = !parity;
+      end
+    end
+    where.address = ECC_ADDR_W'(address);
+    where.beat = BEAT_W'(bank);
+    where.lane = ECC_LANE_W'(lane);
+    where.syndrome = {parity, 7'(syndrome)};
+    return where;
   endfunction
 
   // Driver: inputs of the current cycle, set on the falling edge
@@ -330,7 +367,12 @@ module mcq_output_queue_tb;
           read_error_kind = ERROR_SINGLE;
         end
         if (read_error_kind != ERROR_NONE) begin
-          flip_stored(below(BEATS), dut.head[chosen], error_mask(read_error_kind));
+          int unsigned bank;
+          logic [BEAT_CODE_W-1:0] mask;
+          bank = below(BEATS);
+          mask = error_mask(read_error_kind);
+          flip_stored(bank, dut.head[chosen], mask);
+          read_where = expected_where(bank, dut.head[chosen], mask);
         end
       end
     end
@@ -481,6 +523,7 @@ module mcq_output_queue_tb;
         read.error_kind = read_error_kind;
         if (read_error_kind != ERROR_NONE) begin
           injections++;
+          where_expected.push_back(read_where);
         end
         if (read_error_kind == ERROR_SINGLE) begin
           singles_injected++;
@@ -544,6 +587,22 @@ module mcq_output_queue_tb;
       end
 
       cycles_out_of_reset++;
+      // Error location of every erroneous read, in read order
+      if (events.oq.ecc_corrected || events.oq.ecc_uncorrected) begin
+        if (where_expected.size() == 0) begin
+          fail("error event without an injected error");
+        end else begin
+          ecc_where_t expected_location;
+          expected_location = where_expected.pop_front();
+          if (events.oq.ecc_where != expected_location) begin
+            fail($sformatf("error location %p, expected %p", events.oq.ecc_where,
+                           expected_location));
+          end
+          wheres_checked++;
+        end
+      end else if (events.oq.ecc_where != '0) begin
+        fail("error location without an error event");
+      end
       if (events.oq.ecc_corrected) begin
         corrected_events++;
       end
@@ -742,6 +801,7 @@ module mcq_output_queue_tb;
       poison_events[c] = 0;
     end
     poison_permille = 20;
+    wheres_checked = 0;
     hold_issue = 1'b0;
     hold_reads = 1'b0;
     last_read_cycle = 0;
@@ -832,9 +892,10 @@ module mcq_output_queue_tb;
     if (uncorrected_events > doubles_injected) begin
       fail("uncorrected events without an injected error");
     end
-    if ((injections == 0) || (poisoned_out == 0)) begin
+    if ((injections == 0) || (poisoned_out == 0) || (wheres_checked == 0)) begin
       fail("run too short to inject errors");
     end
+    $display("  %0d error locations checked", wheres_checked);
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (poison_events[c] != dropped[c]) begin
         fail($sformatf(
