@@ -237,7 +237,7 @@ void test_port_disable_after_reset(Env& env, const TestArgs& args) {
     env.enable_ports({port});
     background(env, everyone, 0.5, {1, 1, 0, 0, 1, 0, 0, 0});
     env.run(2000);
-    finish(env);
+    finish(env, 400000, false);
 
     // preset_n, then PORT_CTRL of the port set in the first cycle after it ends
     std::printf("INFO preset_n at cycle %llu\n", static_cast<unsigned long long>(env.cycle));
@@ -280,7 +280,7 @@ void test_port_disable_after_reset(Env& env, const TestArgs& args) {
     for (auto& u : env.up) u.paused = false;
     background(env, everyone, 0.5, {1, 1, 0, 0, 1, 0, 0, 0});
     env.run(2000);
-    finish(env);
+    finish(env, 400000, false);
     report_cells(env);
 }
 
