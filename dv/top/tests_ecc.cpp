@@ -59,12 +59,14 @@ void expect_irq_cause(Env& env, uint32_t cause, bool want, const std::string& wh
 
 // Error logs: status and location of log n
 constexpr uint32_t kEccLogBase = 0x0040;
+constexpr int kBeatFreeList = 0;
+constexpr int kBeatLink = 1;
 enum EccLog { kLogIbData = 0, kLogIbDataBad = 1, kLogIbPointer = 2, kLogIbPointerBad = 3, kLogOqData = 4, kLogOqDataBad = 5 };
 
 // The log holds the first error with its port, and OVERFLOW when more came
-// (errors is zero where their number is the design's choice).
-// For output-queue data the beat and lane are those we corrupted. A write of
-// one to VALID clears the log.
+// (errors is zero where their number is the design's choice). The beat and
+// lane are those we corrupted; for pointers the beat names the RAM and the
+// lane is zero. A write of one to VALID clears the log.
 void check_log(Env& env, int log, int port, int errors, int beat, int lane, const std::string& where) {
     const uint32_t status_addr = kEccLogBase + 8 * static_cast<uint32_t>(log);
     const uint32_t status = env.read(status_addr);
@@ -99,7 +101,7 @@ std::vector<uint64_t> pending_keys(Env& env, const std::function<bool(const Expe
 
 // Cells of class 0 from `input` held in its buffer by a zero OQ_LIMIT, then
 // an error in every word of `ram`, then released
-void input_buffer_case(Env& env, const RamInstance& ram, const std::vector<int>& bits, int input,
+void input_buffer_case(Env& env, const RamInstance& ram, int bank, int lane, const std::vector<int>& bits, int input,
                        const std::vector<int>& outputs, bool correctable, const char* name) {
     set_oq_limit(env, 0, 0);
     env.run(40);
@@ -122,7 +124,7 @@ void input_buffer_case(Env& env, const RamInstance& ram, const std::vector<int>&
         if (corrected != static_cast<uint64_t>(kCells))
             env.error(std::string(name) + ": ECC_CORRECTED should count one per cell read with a corrected beat");
         expect_irq_cause(env, kIrqEccCorrected, true, name);
-        check_log(env, kLogIbData, input, kCells, -1, -1, name);
+        check_log(env, kLogIbData, input, kCells, bank, lane, name);
         return;
     }
 
@@ -137,7 +139,7 @@ void input_buffer_case(Env& env, const RamInstance& ram, const std::vector<int>&
     }
     env.require(corrected == 0, std::string(name) + ": a double-bit error was counted as corrected");
     expect_irq_cause(env, kIrqEccUncorrectable, true, name);
-    check_log(env, kLogIbDataBad, input, kCells, -1, -1, name);
+    check_log(env, kLogIbDataBad, input, kCells, bank, lane, name);
 }
 
 // Cells of class 0 for `output` held in its output queue by a zero pacer rate
@@ -218,8 +220,8 @@ void test_ecc(Env& env, const TestArgs& args) {
         // A single-bit error in lane 3 of bank 1, then a double-bit error in lane 6 of bank 3
         const RamInstance& bank1 = one_ram(port_path(input, "u_ingress_buffer.g_bank[1].u_bank"));
         const RamInstance& bank3 = one_ram(port_path(input, "u_ingress_buffer.g_bank[3].u_bank"));
-        input_buffer_case(env, bank1, {3 * kLaneCodeBits + 17}, input, spread, true, "input buffer single-bit");
-        input_buffer_case(env, bank3, {6 * kLaneCodeBits + 5, 6 * kLaneCodeBits + 40}, input, spread, false,
+        input_buffer_case(env, bank1, 1, 3, {3 * kLaneCodeBits + 17}, input, spread, true, "input buffer single-bit");
+        input_buffer_case(env, bank3, 3, 6, {6 * kLaneCodeBits + 5, 6 * kLaneCodeBits + 40}, input, spread, false,
                           "input buffer double-bit");
     } else if (which == "oq_data") {
         const RamInstance& bank0 = one_ram(port_path(output, "u_output_queue.g_bank[0].u_bank"));
@@ -249,7 +251,7 @@ void test_ecc(Env& env, const TestArgs& args) {
             env.error("ECC_CORRECTED after single-bit link errors outside one to two per cell");
         env.model.predicted.per_port[input][reg::kEccCorrected] += corrected;
         expect_irq_cause(env, kIrqEccCorrected, corrected > 0, "link single-bit");
-        check_log(env, kLogIbPointer, input, static_cast<int>(corrected), -1, -1, "link single-bit");
+        check_log(env, kLogIbPointer, input, static_cast<int>(corrected), kBeatLink, 0, "link single-bit");
         // Nothing was enqueued at the input since the flip, so a second flip restores every word
         flip_every_word(link, {4});
 
@@ -269,7 +271,7 @@ void test_ecc(Env& env, const TestArgs& args) {
         env.model.predicted.per_class[input][0][reg::kQuarantineDrops] += lost.size();
         std::printf("MEASURE ecc_ib_link: quarantine of a VOQ of %d cells dropped %zu\n", kCells, lost.size());
         expect_irq_cause(env, kIrqEccUncorrectable, true, "link double-bit");
-        check_log(env, kLogIbPointerBad, input, 0, -1, -1, "link double-bit");
+        check_log(env, kLogIbPointerBad, input, 0, kBeatLink, 0, "link double-bit");
         flip_every_word(link, {2, 9});
         for (int k = 0; k < 4; ++k) env.make_cell(input, output, 0);
         env.run(1000);
@@ -295,7 +297,7 @@ void test_ecc(Env& env, const TestArgs& args) {
             env.error("ECC_CORRECTED after single-bit free-list errors not one per allocation");
         env.model.predicted.per_port[input][reg::kEccCorrected] += corrected;
         expect_irq_cause(env, kIrqEccCorrected, true, "free list single-bit");
-        check_log(env, kLogIbPointer, input, static_cast<int>(corrected), -1, -1, "free list single-bit");
+        check_log(env, kLogIbPointer, input, static_cast<int>(corrected), kBeatFreeList, 0, "free list single-bit");
         // The entries not yet read keep their error, so the input takes no more cells
     } else {
         throw TestFailure("unknown +ram=" + which);
