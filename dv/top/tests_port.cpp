@@ -14,9 +14,8 @@ namespace {
 
 using namespace steps;
 
-// Classes of the disable tests
+// Classes of the disable tests. Classes 0 (lossless) and 1 (lossy) carry the background traffic.
 constexpr int kBackLossless = 0;
-constexpr int kBackLossy = 1;
 constexpr int kVoqLossless = 2;  // held in the VOQs by a zero OQ_LIMIT
 constexpr int kVoqLossy = 3;     // likewise
 constexpr int kOqFill = 4;       // fills the output queue of a disabled port
