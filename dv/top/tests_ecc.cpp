@@ -131,7 +131,10 @@ void input_buffer_case(Env& env, const RamInstance& ram, int bank, int lane, con
     // Every cell is poisoned, dropped at its output queue and never sent
     const auto poisoned = env.scoreboard.drop_pending_if(
         [&](const Expected& cell) { return sent.count(cell.key) != 0; }, "uncorrectable data error");
-    for (const auto& cell : poisoned) ++env.model.predicted.per_class[cell.dest][cell.cls][reg::kOqPoisonDrops];
+    for (const auto& cell : poisoned) {
+        ++env.model.predicted.per_class[cell.dest][cell.cls][reg::kOqPoisonDrops];
+        env.admission.on_discarded(cell.key, env.cycle);
+    }
     if (poisoned.size() != static_cast<size_t>(kCells)) {
         std::ostringstream msg;
         msg << name << ": " << kCells - poisoned.size() << " cells with an uncorrectable error left the switch";
@@ -177,6 +180,7 @@ void output_queue_case(Env& env, const RamInstance& ram, int bank, int lane, con
     const auto poisoned = env.scoreboard.drop_pending_if(
         [&](const Expected& cell) { return held_set.count(cell.key) != 0; }, "uncorrectable output-queue error");
     env.model.predicted.per_port[output][reg::kEgressPoisonDrops] += poisoned.size();
+    for (const auto& cell : poisoned) env.admission.on_discarded(cell.key, env.cycle);
     if (poisoned.size() != held.size()) {
         std::ostringstream msg;
         msg << name << ": " << held.size() - poisoned.size() << " cells with an uncorrectable error left the switch";
@@ -269,6 +273,7 @@ void test_ecc(Env& env, const TestArgs& args) {
         const auto lost = env.scoreboard.drop_pending_if(
             [&](const Expected& cell) { return sent.count(cell.key) != 0; }, "quarantined queue");
         env.model.predicted.per_class[input][0][reg::kQuarantineDrops] += lost.size();
+        for (const auto& cell : lost) env.admission.on_discarded(cell.key, env.cycle);
         std::printf("MEASURE ecc_ib_link: quarantine of a VOQ of %d cells dropped %zu\n", kCells, lost.size());
         expect_irq_cause(env, kIrqEccUncorrectable, true, "link double-bit");
         check_log(env, kLogIbPointerBad, input, 0, kBeatLink, 0, "link double-bit");
