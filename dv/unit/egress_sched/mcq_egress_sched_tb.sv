@@ -128,6 +128,8 @@ module mcq_egress_sched_tb;
   bit expect_tx_event;
   class_t expect_tx_class;
   bit expect_credit_err;
+  bit expect_flush_event;
+  class_t expect_flush_class;
   bit return_now;
   class_t return_class_now;
   global_cfg_t glb_seen;
@@ -139,6 +141,7 @@ module mcq_egress_sched_tb;
   longint unsigned sent[NUM_CLASSES];
   longint unsigned credit_errors_seen;
   longint unsigned poison_drops_seen;
+  longint unsigned flush_drops_seen;
   longint unsigned avail_rise_cycle;
   bit latency_probe;
   bit probe_pending;
@@ -201,6 +204,7 @@ module mcq_egress_sched_tb;
     expect_poison_event = 1'b0;
     expect_tx_event = 1'b0;
     expect_credit_err = 1'b0;
+    expect_flush_event = 1'b0;
     last_read_cycle = 0;
     config_settle = 4;
   endfunction
@@ -389,9 +393,19 @@ module mcq_egress_sched_tb;
     if (events.egress.credit_err) begin
       credit_errors_seen++;
     end
+    if (events.egress.flush_drop != expect_flush_event) begin
+      fail("flush_drop event missing or unexpected");
+    end
+    if (expect_flush_event && (events.egress.tx_class != expect_flush_class)) begin
+      fail("class of the flush drop wrong");
+    end
+    if (expect_flush_event) begin
+      flush_drops_seen++;
+    end
     expect_credit_err = 1'b0;
     expect_poison_event = 1'b0;
     expect_tx_event = 1'b0;
+    expect_flush_event = 1'b0;
 
     // Beats from the output queue: what leaves on tx next cycle
     if (oq.beat_valid && oq.beat_sop) begin
@@ -401,6 +415,10 @@ module mcq_egress_sched_tb;
         tx_expect.push_back(reads[0].entry);
         expect_tx_event = 1'b1;
         expect_tx_class = reads[0].entry.tclass;
+      end else begin
+        // Read before port_up fell, first beat after: discarded and counted
+        expect_flush_event = 1'b1;
+        expect_flush_class = reads[0].entry.tclass;
       end
     end
     if (oq.beat_valid && oq.beat_eop) begin
@@ -621,6 +639,31 @@ module mcq_egress_sched_tb;
       end
       @(posedge clk);
     end
+    run(8);
+  endtask
+
+  // port_up falls at random points of saturated traffic, so that cells read
+  // just before the fall reach the egress with the port down
+  task automatic cut_phase(int unsigned cuts);
+    $display("  cut phase from cycle %0d", cycle);
+    base_config();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      cfg.cls[c].quantum <= QUANTUM_W'(1 + below(3));
+      cfg.cls[c].tx_credits <= TX_CREDIT_W'(64);
+      arrival_permille[c] = 100;
+    end
+    stall_permille = 0;
+    return_delay_min = 2;
+    return_delay_span = 10;
+    repeat (cuts) begin
+      set_port_up(1'b1);
+      run(40 + below(200));
+      set_port_up(1'b0);
+      run(20 + below(20));
+    end
+    set_port_up(1'b1);
+    drain();
+    set_port_up(1'b0);
     run(8);
   endtask
 
@@ -937,6 +980,7 @@ module mcq_egress_sched_tb;
     latency_max = -1;
     credit_errors_seen = 0;
     poison_drops_seen = 0;
+    flush_drops_seen = 0;
     port_up = 1'b0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       starts[c] = 0;
@@ -961,6 +1005,7 @@ module mcq_egress_sched_tb;
     pace_phase(1882, 120000);
     credit_phase();
     reset_phase();
+    cut_phase(60);
     mixed_phase(20000, 1'b1);
 
     total = 0;
@@ -970,6 +1015,10 @@ module mcq_egress_sched_tb;
     if (poison_drops_seen == 0) begin
       fail("no poisoned cell was seen");
     end
+    if (flush_drops_seen == 0) begin
+      fail("no cell was cut by a port_up fall");
+    end
+    $display("  cells discarded at a port_up fall %0d", flush_drops_seen);
     $display("  cells sent %0d, poisoned cells dropped %0d, credit errors %0d", total,
              poison_drops_seen, credit_errors_seen);
     $display("  zero-load latency, cell_avail to first tx beat: %0d to %0d cycles", latency_min,
