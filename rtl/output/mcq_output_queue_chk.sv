@@ -177,6 +177,21 @@ module mcq_output_queue_chk
   a_flush_nothing_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) flush_start |-> count == linked);
 
+  // Cycles since a matching last named this port, as input or output
+  int unsigned since_issue;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || reserve || input_issue) begin
+      since_issue <= 0;
+    end else if (since_issue < 1000) begin
+      since_issue <= since_issue + 1;
+    end
+  end
+
+  a_flush_after_landing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush_start |-> since_issue >= ISSUE_TO_OQ + BEATS - 1);
+
   a_flush_no_issue :
   assert property (@(posedge clk) disable iff (!rst_n)
     flush_request |-> !reserve && !input_issue);
