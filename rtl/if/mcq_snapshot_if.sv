@@ -9,14 +9,18 @@ interface mcq_snapshot_if;
   class_t [NUM_PORTS-1:0][NUM_PORTS-1:0]           req_class;
   level_t [NUM_PORTS-1:0][NUM_PORTS-1:0]           req_level;
   sched_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0]     req_count;
+  // Set where the count also exceeds every hold of the older matchings,
+  // firm or pending, so no older matching can still take the last cell
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]             req_clear;
 
   // Holds of matchings in flight, one slot per matching. A slot holds (i, j)
   // while its matching has matched the pair, or while the pair is in its
   // snapshot and neither i nor j is matched yet in it. A slot is released in
   // the cycle after its issue, the same edge on which the issue lowers the
-  // schedulable counts.
+  // schedulable counts. hold_firm is the part the matching has matched.
   logic [MAX_INFLIGHT-1:0]                                   hold_valid;
   logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0]     hold;
+  logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0]     hold_firm;
   class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0]   hold_class;
 
   modport agg(
@@ -25,8 +29,10 @@ interface mcq_snapshot_if;
       output req_class,
       output req_level,
       output req_count,
+      output req_clear,
       input hold_valid,
       input hold,
+      input hold_firm,
       input hold_class
   );
 
@@ -36,8 +42,10 @@ interface mcq_snapshot_if;
       input req_class,
       input req_level,
       input req_count,
+      input req_clear,
       output hold_valid,
       output hold,
+      output hold_firm,
       output hold_class
   );
 endinterface

@@ -4,7 +4,8 @@
 // pass and the late multicast fill, and issues MATCH_LATENCY cycles later. The
 // request matrix stays in the matching's in-flight slot while only the small
 // per-slot state moves on, and two banks of grant, accept and completion logic
-// take alternate matchings.
+// take alternate matchings. Requests that were not clear at the snapshot are
+// masked live while an older matching can still take their cell.
 module mcq_match_engine
   import mcq_pkg::*;
 (
@@ -36,6 +37,10 @@ module mcq_match_engine
   localparam int unsigned OFFSET_BUILD = OFFSET_LATE + 1;
   localparam int unsigned MATCH_LATENCY = OFFSET_BUILD + 1;
 
+  // Live mask lanes, one per pair of offsets from the first grant to the load
+  localparam int unsigned MASK_LANES = (OFFSET_LOAD - OFFSET_GRANT) / 2 + 1;
+  localparam int unsigned MASK_LANE_W = (MASK_LANES > 1) ? $clog2(MASK_LANES) : 1;
+
   // The issue phase must follow from the snapshot phase, early allocation and
   // late fill must fall on opposite cycle parities, and every matching in
   // flight needs a slot of its own.
@@ -63,6 +68,7 @@ module mcq_match_engine
   // Snapshot by output, [output][input], and its level bit planes
   port_mask_t [   NUM_PORTS-1:0]                               column;
   port_mask_t [   NUM_PORTS-1:0][  LEVEL_W-1:0]                column_level_bit;
+  port_mask_t [   NUM_PORTS-1:0]                               column_thin;
 
   // Early summary of the unicast requests per output
   port_mask_t                                                  summary_request;
@@ -73,6 +79,7 @@ module mcq_match_engine
   // Bank schedule
   logic       [       BANKS-1:0]                               grant_active;
   logic       [       BANKS-1:0]                               grant_first;
+  logic       [       BANKS-1:0][   MASK_LANE_W-1:0]                grant_lane;
   logic       [       BANKS-1:0][  INDEX_W-1:0]                grant_index;
   logic       [       BANKS-1:0]                               accept_active;
   logic       [       BANKS-1:0]                               accept_first;
@@ -86,7 +93,10 @@ module mcq_match_engine
   port_mask_t [       BANKS-1:0][NUM_PORTS-1:0]                grant_req;
   port_mask_t [       BANKS-1:0][NUM_PORTS-1:0][  LEVEL_W-1:0] grant_level_bit;
   logic       [       BANKS-1:0]                               grant_copy;
+  port_mask_t [       BANKS-1:0][NUM_PORTS-1:0]                grant_open;
   logic       [   NUM_PORTS-1:0][NUM_PORTS-1:0]                load_req;
+  logic       [   NUM_PORTS-1:0][NUM_PORTS-1:0]                load_block;
+  logic       [   NUM_PORTS-1:0][NUM_PORTS-1:0]                load_open;
   class_t     [   NUM_PORTS-1:0][NUM_PORTS-1:0]                issue_class;
 
   // State views and writes
@@ -115,6 +125,12 @@ module mcq_match_engine
   port_t      [       BANKS-1:0][NUM_PORTS-1:0]                grant_ptr_next;
   port_mask_t [       BANKS-1:0]                               accept_ptr_write;
   port_t      [       BANKS-1:0][NUM_PORTS-1:0]                accept_ptr_next;
+
+  // Live masks
+  logic       [       MASK_LANES-1:0][INFLIGHT_W-1:0]               lane_slot;
+  port_mask_t [       MASK_LANES-1:0][NUM_PORTS-1:0]                lane_thin;
+  port_mask_t [       MASK_LANES-1:0][NUM_PORTS-1:0]                lane_block;
+  logic       [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] slot_hold;
 
   // Late fill request
   port_mask_t                                                  late_in_free;
@@ -154,6 +170,7 @@ module mcq_match_engine
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_column
     for (genvar i = 0; i < NUM_PORTS; i++) begin : g_input
       assign column[j][i] = snapshot.req[i][j];
+      assign column_thin[j][i] = snapshot.req[i][j] && !snapshot.req_clear[i][j];
       for (genvar b = 0; b < LEVEL_W; b++) begin : g_bit
         assign column_level_bit[j][b][i] = snapshot.req_level[i][j][b];
       end
@@ -212,6 +229,7 @@ module mcq_match_engine
     always_comb begin
       grant_active[b]    = 1'b0;
       grant_first[b]     = 1'b0;
+      grant_lane[b]      = '0;
       grant_index[b]     = '0;
       accept_active[b]   = 1'b0;
       accept_first[b]    = 1'b0;
@@ -223,6 +241,7 @@ module mcq_match_engine
         if (stage_valid[OFFSET_GRANT+k-1] && (stage_number[OFFSET_GRANT+k-1][0] == 1'(b))) begin
           grant_active[b] = k <= 32'(stage_budget[OFFSET_GRANT+k-1]);
           grant_first[b]  = k == 1;
+          grant_lane[b]   = MASK_LANE_W'((k - 1) / 2);
           grant_index[b]  = stage_number[OFFSET_GRANT+k-1][INFLIGHT_W-1:1];
         end
         if (stage_valid[OFFSET_ACCEPT+k-1] && (stage_number[OFFSET_ACCEPT+k-1][0] == 1'(b))) begin
@@ -252,25 +271,35 @@ module mcq_match_engine
       .write_req      (snapshot.req),
       .write_class    (snapshot.req_class),
       .write_column   (column),
+      .write_thin     (column_thin),
       .write_level_bit(column_level_bit),
       .req            (slot_req),
       .tclass         (snapshot.hold_class),
       .grant_copy     (grant_copy),
       .grant_req      (grant_req),
       .grant_level_bit(grant_level_bit),
+      .lane_slot      (lane_slot),
+      .lane_thin      (lane_thin),
+      .load           (stage_valid[OFFSET_LOAD]),
       .load_slot      (stage_number[OFFSET_LOAD][INFLIGHT_W-1:0]),
       .load_req       (load_req),
+      .load_drop      (load_block),
       .issue_slot     (stage_number[OFFSET_BUILD][INFLIGHT_W-1:0]),
       .issue_class    (issue_class)
   );
 
-  mcq_match_state u_state (
+  mcq_match_state #(
+      .MATCH_LATENCY(MATCH_LATENCY),
+      .FIRST_OFFSET (OFFSET_GRANT - 1),
+      .MASK_LANES        (MASK_LANES)
+  ) u_state (
       .clk                 (clk),
       .rst_n               (rst_n),
       .open                (take),
       .open_slot           (number[INFLIGHT_W-1:0]),
       .close               (stage_valid[MATCH_LATENCY]),
       .close_slot          (stage_number[MATCH_LATENCY][INFLIGHT_W-1:0]),
+      .retire              (!phase[0]),
       .early_write         (stage_valid[OFFSET_EARLY]),
       .early_slot          (stage_number[OFFSET_EARLY][INFLIGHT_W-1:0]),
       .early_in_busy       (mcast.early_in_busy),
@@ -308,8 +337,36 @@ module mcq_match_engine
       .issue_mc_class      (issue_mc_class),
       .req                 (slot_req),
       .hold_valid          (snapshot.hold_valid),
-      .hold                (snapshot.hold)
+      .hold                (slot_hold),
+      .hold_firm           (snapshot.hold_firm),
+      .odd                 (phase[0]),
+      .lane_slot           (lane_slot),
+      .lane_thin           (lane_thin),
+      .lane_block          (lane_block)
   );
+
+  assign snapshot.hold = slot_hold;
+
+  // Live masks, computed a cycle ahead from the offsets before each lane's
+  for (genvar l = 0; l < MASK_LANES; l++) begin : g_lane
+    assign lane_slot[l] = phase[0] ? stage_number[OFFSET_GRANT+2*l][INFLIGHT_W-1:0] :
+        stage_number[OFFSET_GRANT-1+2*l][INFLIGHT_W-1:0];
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_open
+    for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
+      assign grant_open[b][j] = grant_req[b][j] & ~lane_block[grant_lane[b]][j];
+    end
+  end
+
+  // The completion pass keeps the mask of its load, so it ends maximal over
+  // the requests still open then. Those it drops stop holding their pairs.
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_load
+    for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
+      assign load_block[i][j] = lane_block[MASK_LANES-1][j][i];
+    end
+    assign load_open[i] = load_req[i] & ~load_block[i];
+  end
 
   // Starter. Round-robin mode starts the iterations from an empty unicast
   // matching, so the starter cycle leaves the slot as the early allocation
@@ -322,7 +379,7 @@ module mcq_match_engine
         .rst_n             (rst_n),
         .grant_active      (grant_active[b]),
         .grant_first       (grant_first[b]),
-        .grant_req         (grant_req[b]),
+        .grant_req         (grant_open[b]),
         .grant_level_bit   (grant_level_bit[b]),
         .grant_in_matched  (grant_in_matched[b]),
         .grant_out_matched (grant_out_matched[b]),
@@ -366,7 +423,7 @@ module mcq_match_engine
       .load_valid     (stage_valid[OFFSET_LOAD]),
       .load_bank      (stage_number[OFFSET_LOAD][0]),
       .load_start     (stage_number[OFFSET_LOAD][PORT_W-1:0]),
-      .load_req       (load_req),
+      .load_req       (load_open),
       .run_active     (complete_active),
       .run_block      (complete_block),
       .run_in_matched (complete_in_matched),

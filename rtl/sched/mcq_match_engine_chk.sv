@@ -1,6 +1,7 @@
 // Assertions for mcq_match_engine. The checker keeps its own copy of every
 // snapshot and multicast claim by slot and checks each issue, the holds and
-// the multicast handshakes against them.
+// the multicast handshakes against them. It rebuilds the live masks from the
+// holds and its own record of the issues, by matching number.
 module mcq_match_engine_chk
   import mcq_pkg::*;
 #(
@@ -19,8 +20,10 @@ module mcq_match_engine_chk
     input logic                                                    snap_valid,
     input logic   [   NUM_PORTS-1:0][NUM_PORTS-1:0]                req,
     input class_t [   NUM_PORTS-1:0][NUM_PORTS-1:0]                req_class,
+    input logic   [   NUM_PORTS-1:0][NUM_PORTS-1:0]                req_clear,
     input logic   [MAX_INFLIGHT-1:0]                               hold_valid,
     input logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold,
+    input logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_firm,
     input class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_class,
 
     input logic                        early_valid,
@@ -48,24 +51,42 @@ module mcq_match_engine_chk
     input logic       [MATCH_LATENCY:1][NUMBER_W-1:0] stage_number,
     input logic       [      BANKS-1:0]               accept_first,
     input logic       [      BANKS-1:0]               accept_active,
+    input logic       [      BANKS-1:0][INFLIGHT_W-2:0] accept_index,
     input port_mask_t [      BANKS-1:0]               accept_in_set,
+    input port_t      [      BANKS-1:0][NUM_PORTS-1:0] accept_in_dest,
     input port_mask_t [      BANKS-1:0]               accept_out_set,
     input port_mask_t [      BANKS-1:0]               accept_out_matched,
     input port_mask_t [      BANKS-1:0]               grant_ptr_write,
     input port_mask_t [      BANKS-1:0]               accept_ptr_write,
     input logic       [      BANKS-1:0]               complete_active,
+    input logic       [      BANKS-1:0][INFLIGHT_W-2:0] complete_index,
     input port_mask_t [      BANKS-1:0]               complete_in_set,
+    input port_t      [      BANKS-1:0][NUM_PORTS-1:0] complete_in_dest,
     input port_mask_t [      BANKS-1:0]               complete_out_set,
     input port_mask_t [      BANKS-1:0]               complete_in_matched,
     input port_mask_t [      BANKS-1:0]               complete_out_matched
 );
 
   localparam int unsigned MAX_STEPS = MATCH_LATENCY + 1;
+  localparam int unsigned OFFSET_LOAD = OFFSET_GRANT + ITER_MAX;
+  localparam int unsigned SERIAL_W = 8;
+
+  typedef logic [SERIAL_W-1:0] serial_t;
 
   // Own record of the matchings in flight
   logic [INFLIGHT_W-1:0] number;
   logic [MATCH_LATENCY:1] due;
   logic [MATCH_LATENCY:1][INFLIGHT_W-1:0] due_slot;
+  serial_t serial;
+  serial_t [MATCH_LATENCY:1] due_serial;
+  serial_t [MAX_INFLIGHT-1:0] slot_serial;
+  logic [MAX_INFLIGHT-1:0] record_valid;
+  serial_t [MAX_INFLIGHT-1:0] record_serial;
+  logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] record;
+  logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] shadow_thin;
+  logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] shadow_open;
+  logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] blocked;
+  logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] blocked_before;
   logic [MAX_INFLIGHT-1:0] expect_hold_valid;
   logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] shadow_req;
   class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] shadow_class;
@@ -90,8 +111,12 @@ module mcq_match_engine_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       number            <= '0;
+      serial            <= '0;
       due               <= '0;
       due_slot          <= '0;
+      due_serial        <= '0;
+      record_valid      <= '0;
+      blocked_before    <= '0;
       expect_hold_valid <= '0;
       issued_two_ago    <= 1'b0;
       issued_one_ago    <= 1'b0;
@@ -101,9 +126,25 @@ module mcq_match_engine_chk
     end else begin
       if (!phase[0]) begin
         number <= number + 1'b1;
+        serial <= serial + 1'b1;
       end
-      due      <= {due[MATCH_LATENCY-1:1], take};
-      due_slot <= {due_slot[MATCH_LATENCY-1:1], number};
+      due        <= {due[MATCH_LATENCY-1:1], take};
+      due_slot   <= {due_slot[MATCH_LATENCY-1:1], number};
+      due_serial <= {due_serial[MATCH_LATENCY-1:1], serial};
+      if (take) begin
+        slot_serial[number] <= serial;
+      end
+      if (due[MATCH_LATENCY]) begin
+        record_valid[issue_slot]  <= 1'b1;
+        record_serial[issue_slot] <= due_serial[MATCH_LATENCY];
+        for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+          for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+            record[issue_slot][i][j] <= by_input[i].valid && !by_input[i].mcast &&
+                by_input[i].dest == port_t'(j);
+          end
+        end
+      end
+      blocked_before <= blocked;
       if (take) begin
         expect_hold_valid[number] <= 1'b1;
       end
@@ -124,6 +165,7 @@ module mcq_match_engine_chk
     if (take) begin
       shadow_req[number]   <= req;
       shadow_class[number] <= req_class;
+      shadow_thin[number]  <= req & ~req_clear;
       shadow_busy[number]  <= '0;
       shadow_claim[number] <= '0;
     end
@@ -151,6 +193,63 @@ module mcq_match_engine_chk
     end
   end
 
+  // Live masks: a request that was not clear is blocked while a matching one
+  // to seven numbers older holds the pair in flight or has issued it
+  always_comb begin
+    for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+          logic touched;
+          touched = 1'b0;
+          for (int unsigned o = 0; o < MAX_INFLIGHT; o++) begin
+            serial_t age_hold;
+            serial_t age_record;
+            age_hold   = slot_serial[k] - slot_serial[o];
+            age_record = slot_serial[k] - record_serial[o];
+            if (expect_hold_valid[o] && age_hold >= 1 && age_hold < serial_t'(MAX_INFLIGHT) && hold[o][i][j]) begin
+              touched = 1'b1;
+            end
+            if (record_valid[o] && age_record >= 1 && age_record < serial_t'(MAX_INFLIGHT) && record[o][i][j]) begin
+              touched = 1'b1;
+            end
+          end
+          blocked[k][i][j] = expect_hold_valid[k] && shadow_thin[k][i][j] && touched;
+        end
+      end
+    end
+  end
+
+  // The completion pass keeps the mask of its load
+  always_ff @(posedge clk) begin
+    if (due[OFFSET_LOAD]) begin
+      shadow_open[due_slot[OFFSET_LOAD]] <= shadow_req[due_slot[OFFSET_LOAD]] &
+          ~blocked_before[due_slot[OFFSET_LOAD]];
+    end
+  end
+
+  // Every step takes only pairs unmasked in the cycle before
+  logic steps_unmasked;
+
+  always_comb begin
+    steps_unmasked = 1'b1;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        if (accept_active[b] && accept_in_set[b][i] &&
+            blocked_before[{accept_index[b], 1'(b)}][i][accept_in_dest[b][i]]) begin
+          steps_unmasked = 1'b0;
+        end
+        if (complete_active[b] && complete_in_set[b][i] &&
+            blocked_before[{complete_index[b], 1'(b)}][i][complete_in_dest[b][i]]) begin
+          steps_unmasked = 1'b0;
+        end
+      end
+    end
+  end
+
+  step_unmasked :
+  assert property (@(posedge clk) disable iff (!rst_n) steps_unmasked)
+  else $error("mcq_match_engine: a step took a pair masked by an older matching");
+
   // Issue against the records
   logic issue_pairs_requested;
   logic issue_views_agree;
@@ -167,6 +266,7 @@ module mcq_match_engine_chk
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       if (by_input[i].valid && !by_input[i].mcast) begin
         if (!shadow_req[issue_slot][i][by_input[i].dest] ||
+            !shadow_open[issue_slot][i][by_input[i].dest] ||
             by_input[i].tclass != shadow_class[issue_slot][i][by_input[i].dest]) begin
           issue_pairs_requested = 1'b0;
         end
@@ -175,7 +275,8 @@ module mcq_match_engine_chk
             by_output[by_input[i].dest].tclass != by_input[i].tclass) begin
           issue_views_agree = 1'b0;
         end
-        if (!hold[issue_slot][i][by_input[i].dest]) begin
+        if (!hold[issue_slot][i][by_input[i].dest] ||
+            !hold_firm[issue_slot][i][by_input[i].dest]) begin
           issue_pairs_held = 1'b0;
         end
       end
@@ -205,8 +306,12 @@ module mcq_match_engine_chk
     end
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       for (int unsigned j = 0; j < NUM_PORTS; j++) begin
-        if (shadow_req[issue_slot][i][j] && !by_input[i].valid && !by_output[j].valid) begin
+        if (shadow_open[issue_slot][i][j] && !by_input[i].valid && !by_output[j].valid) begin
           issue_maximal = 1'b0;
+        end
+        if (hold_firm[issue_slot][i][j] &&
+            (!by_input[i].valid || by_input[i].mcast || by_input[i].dest != port_t'(j))) begin
+          issue_pairs_held = 1'b0;
         end
       end
     end
@@ -294,6 +399,9 @@ module mcq_match_engine_chk
         holds_in_snapshot = 1'b0;
       end
       if (hold_valid[k] && (hold[k] & ~shadow_req[k]) != '0) begin
+        holds_in_snapshot = 1'b0;
+      end
+      if ((hold_firm[k] & ~hold[k]) != '0) begin
         holds_in_snapshot = 1'b0;
       end
       if (hold_valid[k] && last_hold_valid[k] && (hold[k] & ~last_hold[k]) != '0) begin

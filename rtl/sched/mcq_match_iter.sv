@@ -4,6 +4,9 @@
 // iteration k sits out the grant step of iteration k + 1 because it is about to
 // accept one. The accept step drops grants from outputs that the previous
 // accept matched. Iteration-1 accepts move the shared round-robin pointers.
+// Grant requests arrive with the live mask of their matching applied. The
+// accept step needs no mask of its own, because a mask never grows, so a
+// pair unmasked at the grant is still unmasked at the accept.
 module mcq_match_iter
   import mcq_pkg::*;
 (

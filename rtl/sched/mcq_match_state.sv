@@ -3,11 +3,17 @@
 // aggregation reads. Every stage reads and writes its own slot in place, so a
 // hold always follows the registered state of its matching. Slot k belongs to
 // bank k mod 2, and only that bank's accept and completion steps write it.
+// The unicast matches of each issued matching are kept by slot until the
+// matching eight numbers later issues, and from the holds and those records
+// we build the live masks of the matchings about to grant or load.
 module mcq_match_state
   import mcq_pkg::*;
 #(
-    localparam int unsigned BANKS   = 2,
-    localparam int unsigned INDEX_W = INFLIGHT_W - 1
+    parameter  int unsigned MATCH_LATENCY = 14,
+    parameter  int unsigned FIRST_OFFSET  = 2,
+    parameter  int unsigned MASK_LANES         = 3,
+    localparam int unsigned BANKS         = 2,
+    localparam int unsigned INDEX_W       = INFLIGHT_W - 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,6 +23,7 @@ module mcq_match_state
     input logic [INFLIGHT_W-1:0] open_slot,
     input logic                  close,
     input logic [INFLIGHT_W-1:0] close_slot,
+    input logic                  retire,
 
     // Early multicast claims
     input logic                        early_write,
@@ -68,7 +75,16 @@ module mcq_match_state
     // Holds
     input  logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] req,
     output logic [MAX_INFLIGHT-1:0]                               hold_valid,
-    output logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold
+    output logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold,
+    output logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_firm,
+
+    // Live masks. Lane l serves the matching at offset FIRST_OFFSET + 2 l,
+    // plus one in odd cycles, and gives its masked requests by output for the
+    // next cycle.
+    input  logic                                    odd,
+    input  logic       [MASK_LANES-1:0][ INFLIGHT_W-1:0] lane_slot,
+    input  port_mask_t [MASK_LANES-1:0][  NUM_PORTS-1:0] lane_thin,
+    output port_mask_t [MASK_LANES-1:0][  NUM_PORTS-1:0] lane_block
 );
 
   // Control state
@@ -80,6 +96,11 @@ module mcq_match_state
 
   // Match data, read only under the valid bits above
   port_t      [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] uc_dest;
+
+  // Issue records
+  port_mask_t [MAX_INFLIGHT-1:0]                issued_valid;
+  port_t      [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] issued_dest;
+  logic       [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] issued;
   port_t      [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] mc_src;
   class_t     [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] mc_class;
 
@@ -177,9 +198,32 @@ module mcq_match_state
       port_mask_t matched_row;
       port_mask_t free_row;
 
-      assign matched_row = uc_valid[k][i] ? (port_mask_t'(1) << uc_dest[k][i]) : '0;
-      assign free_row    = in_matched[k][i] ? '0 : ~out_matched[k];
-      assign hold[k][i]  = req[k][i] & (matched_row | free_row) & {NUM_PORTS{hold_valid[k]}};
+      assign matched_row     = uc_valid[k][i] ? (port_mask_t'(1) << uc_dest[k][i]) : '0;
+      assign free_row        = in_matched[k][i] ? '0 : ~out_matched[k];
+      assign hold[k][i]      = req[k][i] & (matched_row | free_row) & {NUM_PORTS{hold_valid[k]}};
+      assign hold_firm[k][i] = req[k][i] & matched_row & {NUM_PORTS{hold_valid[k]}};
+    end
+
+    // Issue record. Every issue position retires its slot's record, and a
+    // skipped matching leaves it empty.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        issued_valid[k] <= '0;
+      end else if (retire && close_slot == INFLIGHT_W'(k)) begin
+        issued_valid[k] <= close ? uc_valid[k] : '0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (retire && close_slot == INFLIGHT_W'(k)) begin
+        issued_dest[k] <= uc_dest[k];
+      end
+    end
+
+    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_issued
+      for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
+        assign issued[k][i][j] = issued_valid[k][i] && issued_dest[k][i] == port_t'(j);
+      end
     end
   end
 
@@ -197,6 +241,56 @@ module mcq_match_state
     assign accept_out_matched[b]   = out_matched[accept_slot];
     assign complete_in_matched[b]  = in_matched[complete_slot];
     assign complete_out_matched[b] = out_matched[complete_slot];
+  end
+
+  // Live masks. A request that was not clear at its snapshot may be taken
+  // only while no older matching can still take the pair's cell: none still
+  // in flight holds the pair, and none issued it since the snapshot. The mask
+  // is one cycle old when used, which is safe: an older hold only shrinks (a
+  // pending pair becomes matched or is released, never the reverse), an issue
+  // lowers the count on the edge that moves the pair from its hold to its
+  // issue record, and a younger matching counts this one as older. The
+  // request was made with the count above every matched hold, so with no
+  // older hold or issue left on the pair a cell remains for it.
+  for (genvar l = 0; l < MASK_LANES; l++) begin : g_lane
+    logic       [MAX_INFLIGHT-1:0] use_hold;
+    logic       [MAX_INFLIGHT-1:0] use_issued;
+    port_mask_t [   NUM_PORTS-1:0] touched;
+
+    // Slot k holds the matching d = lane_slot - k numbers older. It is in
+    // flight while its offset, the lane's plus 2 d, has not passed the issue,
+    // and its issue record is current after that.
+    always_comb begin
+      for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
+        logic [INFLIGHT_W-1:0] distance;
+        int unsigned           offset;
+        distance      = lane_slot[l] - INFLIGHT_W'(k);
+        offset        = FIRST_OFFSET + 2 * l + 32'(odd) + 2 * 32'(distance);
+        use_hold[k]   = distance != '0 && offset <= MATCH_LATENCY;
+        use_issued[k] = distance != '0 && offset > MATCH_LATENCY;
+      end
+    end
+
+    // Pairs an older matching can take, by output
+    always_comb begin
+      for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+        for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+          touched[j][i] = 1'b0;
+          for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
+            touched[j][i] = touched[j][i] | (use_hold[k] & hold[k][i][j]) |
+                (use_issued[k] & issued[k][i][j]);
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        lane_block[l] <= '0;
+      end else begin
+        lane_block[l] <= lane_thin[l] & touched;
+      end
+    end
   end
 
   assign issue_uc_valid = uc_valid[issue_slot];

@@ -1,12 +1,16 @@
 // Snapshot store of the matching engine. Requests and classes are kept per
-// in-flight slot for the whole flight. The grant steps read requests and level
-// bit planes by output from a second store of four copies only, because the
-// last grant step of a matching runs six cycles after its snapshot.
+// in-flight slot for the whole flight. The grant steps and the live masks read
+// requests, level bit planes and the requests that were not clear by output
+// from a second store of four copies only, because the last grant step and
+// the completion load of a matching run at most seven cycles after its
+// snapshot. At the completion load the slot's requests are cut to those the
+// matching can still take, which releases its pending holds on the others.
 module mcq_match_store
   import mcq_pkg::*;
 #(
     localparam int unsigned BANKS  = 2,
-    localparam int unsigned COPIES = 4
+    localparam int unsigned COPIES = 4,
+    parameter  int unsigned MASK_LANES  = 3
 ) (
     input logic clk,
 
@@ -16,6 +20,7 @@ module mcq_match_store
     input logic       [ NUM_PORTS-1:0][NUM_PORTS-1:0] write_req,
     input class_t     [ NUM_PORTS-1:0][NUM_PORTS-1:0] write_class,
     input port_mask_t [ NUM_PORTS-1:0]                write_column,
+    input port_mask_t [ NUM_PORTS-1:0]                write_thin,
     input port_mask_t [ NUM_PORTS-1:0][  LEVEL_W-1:0] write_level_bit,
 
     // Every slot, for the holds
@@ -27,9 +32,15 @@ module mcq_match_store
     output port_mask_t [BANKS-1:0][NUM_PORTS-1:0]              grant_req,
     output port_mask_t [BANKS-1:0][NUM_PORTS-1:0][LEVEL_W-1:0] grant_level_bit,
 
-    // Completion load
+    // Live mask lanes
+    input  logic       [MASK_LANES-1:0][INFLIGHT_W-1:0] lane_slot,
+    output port_mask_t [MASK_LANES-1:0][ NUM_PORTS-1:0] lane_thin,
+
+    // Completion load, and the requests it drops
+    input  logic                                 load,
     input  logic [INFLIGHT_W-1:0]                load_slot,
     output logic [ NUM_PORTS-1:0][NUM_PORTS-1:0] load_req,
+    input  logic [ NUM_PORTS-1:0][NUM_PORTS-1:0] load_drop,
 
     // Issue
     input  logic   [INFLIGHT_W-1:0]                issue_slot,
@@ -43,17 +54,27 @@ module mcq_match_store
   end
 
   port_mask_t [COPIES-1:0][NUM_PORTS-1:0]              columns;
+  port_mask_t [COPIES-1:0][NUM_PORTS-1:0]              thin;
   port_mask_t [COPIES-1:0][NUM_PORTS-1:0][LEVEL_W-1:0] level_bits;
 
   // Written once per matching and never reset, because every read is of a
-  // slot that a snapshot has written
+  // slot that a snapshot has written. The load and the snapshot never share
+  // a slot.
   always_ff @(posedge clk) begin
     if (write) begin
       req[write_slot]                    <= write_req;
       tclass[write_slot]                 <= write_class;
       columns[write_slot[COPY_W-1:0]]    <= write_column;
+      thin[write_slot[COPY_W-1:0]]       <= write_thin;
       level_bits[write_slot[COPY_W-1:0]] <= write_level_bit;
     end
+    if (load) begin
+      req[load_slot] <= req[load_slot] & ~load_drop;
+    end
+  end
+
+  for (genvar l = 0; l < MASK_LANES; l++) begin : g_lane
+    assign lane_thin[l] = thin[lane_slot[l][COPY_W-1:0]];
   end
 
   // A bank only sees slots of its own parity

@@ -37,6 +37,7 @@ module mcq_request_agg
   // Holds of the matchings in flight
   logic [MAX_INFLIGHT-1:0] slot_valid;
   logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] slot_hold;
+  logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] slot_firm;
   class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] slot_class;
 
   // Counts and snapshot registers
@@ -45,12 +46,14 @@ module mcq_request_agg
   sched_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] sched_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] snap_req;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] snap_clear;
   class_t [NUM_PORTS-1:0][NUM_PORTS-1:0] snap_class;
   level_t [NUM_PORTS-1:0][NUM_PORTS-1:0] snap_level;
   sched_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] snap_count;
 
   assign slot_valid = snapshot.hold_valid;
   assign slot_hold  = snapshot.hold;
+  assign slot_firm  = snapshot.hold_firm;
   assign slot_class = snapshot.hold_class;
 
   // Per-input decode
@@ -99,15 +102,18 @@ module mcq_request_agg
   // snapshot, from the counts and holds of that one cycle. The engine has
   // registered m by then, so the holds cover m and every older matching still
   // in flight, and an issue lowers its counts on the same edge that frees its
-  // slot, so no cell is seen both as held and as gone. A pair is therefore
-  // requested only while its count exceeds the matchings that can still take
-  // one of its cells.
+  // slot, so no cell is seen both as held and as gone. A pair is requested
+  // while its count exceeds the older matchings' matched holds. Where the
+  // pending holds could still take the rest, the request is not clear and the
+  // engine masks it for as long as an older matching can take the pair.
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_row
     logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] row_hold;
+    logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] row_firm;
     class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] row_class;
 
     for (genvar k = 0; k < MAX_INFLIGHT; k++) begin : g_slot
       assign row_hold[k]  = slot_hold[k][i];
+      assign row_firm[k]  = slot_firm[k][i];
       assign row_class[k] = slot_class[k][i];
     end
 
@@ -122,12 +128,14 @@ module mcq_request_agg
         .dec_class    (dec_class[i]),
         .slot_valid   (slot_valid),
         .slot_hold    (row_hold),
+        .slot_firm    (row_firm),
         .slot_class   (row_class),
         .column_open  (column_open),
         .next_outranks(next_outranks),
         .next_level   (next_level),
         .count        (sched_count[i]),
         .req          (snap_req[i]),
+        .req_clear    (snap_clear[i]),
         .req_class    (snap_class[i]),
         .req_level    (snap_level[i]),
         .req_count    (snap_count[i])
@@ -137,6 +145,7 @@ module mcq_request_agg
   // The snapshot of the first even phase after reset is the empty reset value
   assign snapshot.snap_valid = rst_n && !phase[0];
   assign snapshot.req        = snap_req;
+  assign snapshot.req_clear  = snap_clear;
   assign snapshot.req_class  = snap_class;
   assign snapshot.req_level  = snap_level;
   assign snapshot.req_count  = snap_count;

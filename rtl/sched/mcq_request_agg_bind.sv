@@ -12,10 +12,12 @@ bind mcq_request_agg mcq_request_agg_chk u_request_agg_chk (
     .issue_by_input(issue.by_input),
     .slot_valid    (slot_valid),
     .slot_hold     (slot_hold),
+    .slot_firm     (slot_firm),
     .slot_class    (slot_class),
     .sched_count   (sched_count),
     .snap_valid    (snapshot.snap_valid),
     .snap_req      (snap_req),
+    .snap_clear    (snap_clear),
     .snap_class    (snap_class),
     .snap_level    (snap_level),
     .snap_count    (snap_count)

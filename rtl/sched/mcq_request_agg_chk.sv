@@ -20,12 +20,14 @@ module mcq_request_agg_chk
 
     input logic   [MAX_INFLIGHT-1:0]                               slot_valid,
     input logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] slot_hold,
+    input logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] slot_firm,
     input class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] slot_class,
 
     input sched_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] sched_count,
 
     input logic                                        snap_valid,
     input logic         [NUM_PORTS-1:0][NUM_PORTS-1:0] snap_req,
+    input logic         [NUM_PORTS-1:0][NUM_PORTS-1:0] snap_clear,
     input class_t       [NUM_PORTS-1:0][NUM_PORTS-1:0] snap_class,
     input level_t       [NUM_PORTS-1:0][NUM_PORTS-1:0] snap_level,
     input sched_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] snap_count
@@ -111,9 +113,11 @@ module mcq_request_agg_chk
   end
 
   // Expected snapshot, computed in the odd cycle from that cycle's counts and
-  // holds. free[i][j][c] is set where the count exceeds the holds in flight.
+  // holds. free[i][j][c] is set where the count exceeds the matched holds in
+  // flight, and a request is clear where it exceeds all of them.
   logic expect_valid;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] expect_req;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] expect_clear;
   class_t [NUM_PORTS-1:0][NUM_PORTS-1:0] expect_class;
   level_t [NUM_PORTS-1:0][NUM_PORTS-1:0] expect_level;
   sched_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] expect_count;
@@ -128,28 +132,35 @@ module mcq_request_agg_chk
       for (int i = 0; i < NUM_PORTS; i++) begin
         for (int j = 0; j < NUM_PORTS; j++) begin
           logic   found;
+          logic   best_clear;
           class_t best;
-          found = 1'b0;
-          best  = '0;
+          found      = 1'b0;
+          best_clear = 1'b0;
+          best       = '0;
           for (int c = 0; c < NUM_CLASSES; c++) begin
             int holders;
+            int matched;
             holders = 0;
+            matched = 0;
             for (int k = 0; k < MAX_INFLIGHT; k++) begin
-              if (slot_valid[k] && slot_hold[k][i][j] && slot_class[k][i][j] == class_t'(c)) begin
-                holders++;
+              if (slot_valid[k] && slot_class[k][i][j] == class_t'(c)) begin
+                if (slot_hold[k][i][j]) holders++;
+                if (slot_firm[k][i][j]) matched++;
               end
             end
-            free[i][j][c] <= int'(sched_count[i][j][c]) > holders;
+            free[i][j][c] <= int'(sched_count[i][j][c]) > matched;
             open[i][j][c] <= open_before[j][c] && up_before[i];
-            if (int'(sched_count[i][j][c]) > holders && open_before[j][c] && up_before[i]) begin
+            if (int'(sched_count[i][j][c]) > matched && open_before[j][c] && up_before[i]) begin
               // Later classes win ties, so >= keeps the higher class number
               if (!found || level_before[c] >= level_before[best]) begin
-                best = class_t'(c);
+                best       = class_t'(c);
+                best_clear = int'(sched_count[i][j][c]) > holders;
               end
               found = 1'b1;
             end
           end
           expect_req[i][j]   <= found;
+          expect_clear[i][j] <= found && best_clear;
           expect_class[i][j] <= best;
           expect_level[i][j] <= found ? level_before[best] : '0;
           expect_count[i][j] <= found ? sched_count[i][j][best] : '0;
@@ -176,6 +187,7 @@ module mcq_request_agg_chk
         end
         if ((snap_req[i][j] != expect_req[i][j] ||
              (snap_req[i][j] && (snap_class[i][j] != expect_class[i][j] ||
+                                 snap_clear[i][j] != expect_clear[i][j] ||
                                  snap_level[i][j] != expect_level[i][j] ||
                                  snap_count[i][j] != expect_count[i][j]))) && !mismatch.found) begin
           mismatch = '{1'b1, port_t'(i), port_t'(j), expect_class[i][j]};
@@ -193,7 +205,7 @@ module mcq_request_agg_chk
   assert property (@(posedge clk) disable iff (!rst_n) snap_valid && expect_valid |-> !not_free.found)
   else
     $error(
-        "request_agg: request input %0d output %0d class %0d without a count above its holds",
+        "request_agg: request input %0d output %0d class %0d without a count above its matched holds",
         not_free.input_port,
         not_free.output_port,
         not_free.tclass

@@ -1,7 +1,8 @@
 // One input-output pair of request aggregation. It keeps the schedulable
 // counts of the pair's eight class VOQs, compares each with the number of
-// matchings in flight that hold the pair in that class, and picks the
-// highest-ranked class that is still free and not masked. The result is
+// matchings in flight that have matched the pair in that class, and picks the
+// highest-ranked class that is still free and not masked. The request is
+// marked clear when the count also exceeds the pending holds. The result is
 // registered into the pair's slice of the snapshot when load is high.
 module mcq_request_agg_pair
   import mcq_pkg::*;
@@ -14,6 +15,7 @@ module mcq_request_agg_pair
     input class_mask_t decrement,
 
     input logic   [MAX_INFLIGHT-1:0] held,
+    input logic   [MAX_INFLIGHT-1:0] held_firm,
     input class_t [MAX_INFLIGHT-1:0] held_class,
 
     input class_mask_t                   open,
@@ -22,6 +24,7 @@ module mcq_request_agg_pair
 
     output sched_count_t [NUM_CLASSES-1:0] count,
     output logic                           req,
+    output logic                           req_clear,
     output class_t                         req_class,
     output level_t                         req_level,
     output sched_count_t                   req_count
@@ -34,11 +37,15 @@ module mcq_request_agg_pair
   typedef logic [COMPARE_W-1:0] compare_t;
 
   logic         [NUM_CLASSES-1:0][MAX_INFLIGHT-1:0] held_in_class;
+  logic         [NUM_CLASSES-1:0][MAX_INFLIGHT-1:0] firm_in_class;
   hold_count_t  [NUM_CLASSES-1:0]                   hold_count;
+  hold_count_t  [NUM_CLASSES-1:0]                   firm_count;
   class_mask_t                                      available;
+  class_mask_t                                      clear;
   class_mask_t                                      qualified;
   class_mask_t                                      winner;
   logic                                             next_req;
+  logic                                             next_clear;
   class_t                                           next_class;
   level_t                                           next_level;
   sched_count_t                                     next_count;
@@ -58,20 +65,24 @@ module mcq_request_agg_pair
     end
   end
 
-  // Holds per class, summed as one adder tree per class
+  // Holds per class, all and matched only, each summed as an adder tree
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       for (int k = 0; k < MAX_INFLIGHT; k++) begin
         held_in_class[c][k] = held[k] && held_class[k] == class_t'(c);
+        firm_in_class[c][k] = held_firm[k] && held_class[k] == class_t'(c);
       end
       hold_count[c] = hold_count_t'($countones(held_in_class[c]));
+      firm_count[c] = hold_count_t'($countones(firm_in_class[c]));
     end
   end
 
-  // Class choice
+  // Class choice. A class is available while its count exceeds the matched
+  // holds, and clear while it also exceeds the pending ones.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      available[c] = compare_t'(count[c]) > compare_t'(hold_count[c]);
+      available[c] = compare_t'(count[c]) > compare_t'(firm_count[c]);
+      clear[c]     = compare_t'(count[c]) > compare_t'(hold_count[c]);
     end
     qualified = available & open;
 
@@ -81,6 +92,7 @@ module mcq_request_agg_pair
     end
 
     next_req   = |qualified;
+    next_clear = |(winner & clear);
     next_class = '0;
     next_level = '0;
     next_count = '0;
@@ -95,11 +107,13 @@ module mcq_request_agg_pair
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req       <= 1'b0;
+      req_clear <= 1'b0;
       req_class <= '0;
       req_level <= '0;
       req_count <= '0;
     end else if (load) begin
       req       <= next_req;
+      req_clear <= next_clear;
       req_class <= next_class;
       req_level <= next_level;
       req_count <= next_count;

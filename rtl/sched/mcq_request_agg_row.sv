@@ -17,6 +17,7 @@ module mcq_request_agg_row
 
     input logic   [MAX_INFLIGHT-1:0]                slot_valid,
     input logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] slot_hold,
+    input logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] slot_firm,
     input class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] slot_class,
 
     input class_mask_t [  NUM_PORTS-1:0] column_open,
@@ -25,6 +26,7 @@ module mcq_request_agg_row
 
     output sched_count_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] count,
     output logic         [NUM_PORTS-1:0]                  req,
+    output logic         [NUM_PORTS-1:0]                  req_clear,
     output class_t       [NUM_PORTS-1:0]                  req_class,
     output level_t       [NUM_PORTS-1:0]                  req_level,
     output sched_count_t [NUM_PORTS-1:0]                  req_count
@@ -56,6 +58,7 @@ module mcq_request_agg_row
     class_mask_t                    increment;
     class_mask_t                    decrement;
     logic        [MAX_INFLIGHT-1:0] held;
+    logic        [MAX_INFLIGHT-1:0] held_firm;
     class_t      [MAX_INFLIGHT-1:0] held_class;
 
     assign increment = (inc_dest == port_t'(j)) ? inc_class : '0;
@@ -63,6 +66,7 @@ module mcq_request_agg_row
 
     for (genvar k = 0; k < MAX_INFLIGHT; k++) begin : g_slot
       assign held[k]       = slot_valid[k] && slot_hold[k][j];
+      assign held_firm[k]  = slot_valid[k] && slot_firm[k][j];
       assign held_class[k] = slot_class[k][j];
     end
 
@@ -73,12 +77,14 @@ module mcq_request_agg_row
         .increment (increment),
         .decrement (decrement),
         .held      (held),
+        .held_firm (held_firm),
         .held_class(held_class),
         .open      (column_open[j] & {NUM_CLASSES{up}}),
         .outranks  (outranks),
         .level     (level),
         .count     (count[j]),
         .req       (req[j]),
+        .req_clear (req_clear[j]),
         .req_class (req_class[j]),
         .req_level (req_level[j]),
         .req_count (req_count[j])

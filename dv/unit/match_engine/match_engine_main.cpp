@@ -2,6 +2,9 @@
 // matching is checked two ways: against rules that need no model (valid,
 // maximal, timing, holds, level guarantees of iteration 1), and against the
 // cycle model in match_model.cpp (exact matches, holds and multicast signals).
+// The closed-loop tests build the snapshots from cell counts kept here, as
+// request aggregation does, and take a cell off at every issue, so a cell
+// matched twice shows as a count below zero.
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
@@ -222,6 +225,20 @@ private:
     long taken_after_reset_ = 0;
     bool just_reset_ = false;
 
+    // Closed loop: cells per pair and class, [(i * n + j) * 8 + c]
+    bool closed_ = false;
+    std::vector<int> cells_;
+    Snapshot next_snap_;
+    double arrival_ = 0.0;
+    int classes_ = 8;
+    long cells_issued_ = 0;
+    long cells_arrived_ = 0;
+
+    // Directed single cells of one input
+    int watch_input_ = -1;
+    std::vector<int> watch_outputs_;
+    std::vector<long> watch_issues_;
+
     void error(const std::string& what) {
         if (errors_ < opt_.max_errors) std::printf("ERROR cycle %ld: %s\n", cycle_, what.c_str());
         errors_++;
@@ -241,6 +258,12 @@ private:
     Issue read_issue() const;
     void run_stream(long matchings);
     void report() const;
+    Snapshot agg_snapshot() const;
+    void arrivals();
+    long cells_left() const;
+    bool drain(long cycles);
+    void run_three_single(int trials);
+    void run_one_cell(int trials);
 };
 
 void Bench::reset(int cycles) {
@@ -315,6 +338,11 @@ Snapshot Bench::make_snapshot() {
             break;
     }
 
+    // Clear marks: all, none or a random part of the requests
+    const double clear_share[] = {1.0, 0.0, 0.5, 0.9};
+    const double clear_p = clear_share[rng_.below(4)];
+    for (int x = 0; x < n_ * n_; x++) s.clr[x] = s.req[x] && rng_.chance(clear_p);
+
     // Classes and levels
     const int level_mode = rng_.below(4);
     for (int x = 0; x < n_ * n_; x++) {
@@ -345,6 +373,7 @@ Snapshot Bench::make_snapshot() {
             }
         }
         s.req[a * n_ + b] = 1;
+        s.clr[a * n_ + b] = 1;
         s.lvl[a * n_ + b] = same_variant_ == 0 ? s.lvl[a * n_ + b] : 7;
     }
     return s;
@@ -489,6 +518,12 @@ void Bench::compare_holds() {
                     error("hold[" + std::to_string(k) + "][" + std::to_string(i) + "][" + std::to_string(j) +
                           "] is " + std::to_string(got) + " at offset " + std::to_string(offset));
                 }
+                const bool firm = get_bits(top_->hold_firm, k * nn + x, 1) != 0;
+                if (firm && !got) error("matched hold outside the hold at " + std::to_string(i) + "," + std::to_string(j));
+                if (opt_.exact && firm != model_->hold_firm(k, i, j) && mismatches++ < 3) {
+                    error("hold_firm[" + std::to_string(k) + "][" + std::to_string(i) + "][" + std::to_string(j) +
+                          "] is " + std::to_string(firm) + " at offset " + std::to_string(offset));
+                }
                 if (static_cast<int>(get_bits(top_->hold_class, (k * nn + x) * 3, 3)) != m->snap.c(i, j)) {
                     error("hold_class differs from the snapshot");
                 }
@@ -565,6 +600,9 @@ void Bench::check_rules(const Matching& m, const Issue& got) {
         }
         const int j = in.port;
         if (!s.r(i, j)) error("pair " + std::to_string(i) + "," + std::to_string(j) + " not requested" + tag);
+        if (s.r(i, j) && !m.open_at_load[i * n_ + j]) {
+            error("pair " + std::to_string(i) + "," + std::to_string(j) + " matched while masked" + tag);
+        }
         if (in.tclass != s.c(i, j)) error("class of pair " + std::to_string(i) + "," + std::to_string(j) + tag);
         if (busy_class[i] >= 0) error("input " + std::to_string(i) + " both unicast and multicast" + tag);
         const IssueEntry& out = got.by_output[j];
@@ -591,21 +629,21 @@ void Bench::check_rules(const Matching& m, const Issue& got) {
         }
     }
 
-    // Maximal: every request has a used end
+    // Maximal: every request still open at the completion load has a used end
     for (int i = 0; i < n_; i++) {
         for (int j = 0; j < n_; j++) {
-            if (s.r(i, j) && !got.by_input[i].valid && !got.by_output[j].valid) {
+            if (m.open_at_load[i * n_ + j] && !got.by_input[i].valid && !got.by_output[j].valid) {
                 error("not maximal: request " + std::to_string(i) + "," + std::to_string(j) + " has both ends free" + tag);
             }
         }
     }
 
-    // Iteration 1 always takes a request whose level beats every other
+    // Iteration 1 always takes a clear request whose level beats every other
     // request in its row and column that early allocation left open
     for (int i = 0; i < n_; i++) {
         if (early_busy[i] >= 0) continue;
         for (int j = 0; j < n_; j++) {
-            if (!s.r(i, j) || m.early.out_src[j] >= 0) continue;
+            if (!s.r(i, j) || !s.clear(i, j) || m.early.out_src[j] >= 0) continue;
             bool dominant = true;
             for (int k = 0; k < n_ && dominant; k++) {
                 if (k != j && s.r(i, k) && m.early.out_src[k] < 0 && s.l(i, k) >= s.l(i, j)) dominant = false;
@@ -662,6 +700,23 @@ void Bench::compare_issue() {
     }
     issued_++;
 
+    // Each issued cell comes off its count, which must not go below zero
+    if (closed_) {
+        for (int i = 0; i < n_; i++) {
+            const IssueEntry& in = got.by_input[i];
+            if (!in.valid || in.mcast) continue;
+            int& count = cells_[(i * n_ + in.port) * 8 + in.tclass];
+            if (count == 0) {
+                error("cell of input " + std::to_string(i) + " output " + std::to_string(in.port) + " class " +
+                      std::to_string(in.tclass) + " matched twice");
+            } else {
+                count--;
+                cells_issued_++;
+            }
+            if (i == watch_input_) watch_issues_.push_back(cycle_);
+        }
+    }
+
     // Timing and planes
     const int phase = top_->phase;
     if (phase != (got.plane ? match::kIssuePhaseB : match::kIssuePhaseA)) error("plane " + std::to_string(got.plane) + " issued on phase " + std::to_string(phase));
@@ -703,18 +758,24 @@ void Bench::compare_issue() {
 
 void Bench::tick(bool take, const Snapshot& snap, int budget_raw) {
     const bool even = (top_->phase & 1) == 0;
+    // Request aggregation computes in the odd cycle from the registered state,
+    // and arrivals of this cycle count from the next
+    if (closed_ && !even) next_snap_ = agg_snapshot();
+    if (closed_) arrivals();
     if (static_cast<long>(top_->phase) != (cycle_ % 4)) error("phase " + std::to_string(top_->phase) + " after reset");
 
     // Snapshot inputs, or noise that must not be taken
     fill(top_->req, n_ * n_, nullptr);
     fill(top_->req_class, n_ * n_ * 3, nullptr);
     fill(top_->req_level, n_ * n_ * 3, nullptr);
+    fill(top_->req_clear, n_ * n_, nullptr);
     if (take) {
         top_->snap_valid = 1;
         for (int x = 0; x < n_ * n_; x++) {
             set_bits(top_->req, x, 1, snap.req[x]);
             set_bits(top_->req_class, x * 3, 3, snap.cls[x]);
             set_bits(top_->req_level, x * 3, 3, snap.lvl[x]);
+            set_bits(top_->req_clear, x, 1, snap.clr[x]);
         }
         top_->iter_budget = static_cast<uint8_t>(budget_raw);
     } else {
@@ -722,6 +783,7 @@ void Bench::tick(bool take, const Snapshot& snap, int budget_raw) {
         if (junk_on_) {
             fill(top_->req, n_ * n_, junk_word);
             fill(top_->req_level, n_ * n_ * 3, junk_word);
+            fill(top_->req_clear, n_ * n_, junk_word);
         }
         top_->iter_budget = static_cast<uint8_t>(junk_.below(8));
     }
@@ -781,6 +843,143 @@ void Bench::check_assertions() {
     }
 }
 
+// Request aggregation from the bench's cell counts and the model's holds: a
+// class is requested while its count exceeds the older matched holds, and the
+// request is clear while the count also exceeds the pending ones. The highest
+// class wins, at a level equal to its number.
+Snapshot Bench::agg_snapshot() const {
+    Snapshot s(n_);
+    for (int i = 0; i < n_; i++) {
+        for (int j = 0; j < n_; j++) {
+            const int x = i * n_ + j;
+            for (int c = classes_ - 1; c >= 0; c--) {
+                int firm = 0;
+                int all = 0;
+                for (int k = 0; k < match::kSlots; k++) {
+                    const Matching* m = model_->in_slot(k);
+                    if (!m || m->snap.c(i, j) != c) continue;
+                    firm += model_->hold_firm(k, i, j);
+                    all += model_->hold(k, i, j);
+                }
+                const int count = cells_[x * 8 + c];
+                if (count > firm) {
+                    s.req[x] = 1;
+                    s.cls[x] = static_cast<uint8_t>(c);
+                    s.lvl[x] = static_cast<uint8_t>(c);
+                    s.clr[x] = count > all;
+                    break;
+                }
+            }
+        }
+    }
+    return s;
+}
+
+// Random unicast arrivals, at most 15 cells per pair and class
+void Bench::arrivals() {
+    if (arrival_ <= 0.0) return;
+    for (int i = 0; i < n_; i++) {
+        if (!rng_.chance(arrival_)) continue;
+        const int x = (i * n_ + rng_.below(n_)) * 8 + rng_.below(classes_);
+        if (cells_[x] < 15) {
+            cells_[x]++;
+            cells_arrived_++;
+        }
+    }
+}
+
+long Bench::cells_left() const {
+    long left = 0;
+    for (int c : cells_) left += c;
+    return left;
+}
+
+// Snapshots until every cell has been issued or the cycles run out
+bool Bench::drain(long cycles) {
+    for (long c = 0; c < cycles; c++) {
+        if (cells_left() == 0) return true;
+        const bool even = (top_->phase & 1) == 0;
+        Snapshot snap = even ? next_snap_ : Snapshot(n_);
+        if (even) taken_++;
+        tick(even, snap, fixed_budget_ >= 0 ? fixed_budget_ : rng_.below(8));
+        if (errors_ > opt_.max_errors) return false;
+    }
+    return cells_left() == 0;
+}
+
+// One input gets single cells for three outputs in one cycle, and nothing
+// else is queued. From a budget of two they must leave in three consecutive
+// matchings. With one iteration the second matching takes its cell in the
+// completion pass, whose diagonal may come after the load of the next two,
+// so those may be skipped.
+void Bench::run_three_single(int trials) {
+    long worst = 0;
+    long total = 0;
+    long worst_one = 0;
+    long total_one = 0;
+    for (int t = 0; t < trials; t++) {
+        fixed_budget_ = 1 + t % match::kIterMax;
+        watch_input_ = rng_.below(n_);
+        watch_outputs_.clear();
+        while (static_cast<int>(watch_outputs_.size()) < 3) {
+            const int o = rng_.below(n_);
+            if (std::find(watch_outputs_.begin(), watch_outputs_.end(), o) == watch_outputs_.end()) watch_outputs_.push_back(o);
+        }
+        watch_issues_.clear();
+        const int c = rng_.below(classes_);
+        for (int o : watch_outputs_) cells_[(watch_input_ * n_ + o) * 8 + c] = 1;
+        cells_arrived_ += 3;
+        if (!drain(400)) {
+            error("single cells of input " + std::to_string(watch_input_) + " not issued");
+            return;
+        }
+        if (watch_issues_.size() != 3) {
+            error("expected three issues, saw " + std::to_string(watch_issues_.size()));
+            return;
+        }
+        const long span = watch_issues_.back() - watch_issues_.front();
+        if (fixed_budget_ == 1) {
+            worst_one = std::max(worst_one, span);
+            total_one += span;
+        } else {
+            worst = std::max(worst, span);
+            total += span;
+        }
+        if (span != 4 && (fixed_budget_ > 1 || span > 8)) {
+            error("single cells of input " + std::to_string(watch_input_) + " issued over " + std::to_string(span) +
+                  " cycles, budget " + std::to_string(fixed_budget_));
+        }
+        // Let every slot empty before the next trial
+        for (int k = 0; k < match::kLatency + 4; k++) tick(false, Snapshot(n_), 0);
+    }
+    watch_input_ = -1;
+    const int trials_one = (trials + match::kIterMax - 1) / match::kIterMax;
+    std::printf("three single cells: first to last issue (one per matching is 4 cycles) %.2f on average and %ld at worst over %d trials "
+                "with budgets 2 to %d, %.2f and %ld over %d trials with budget 1\n",
+                static_cast<double>(total) / (trials - trials_one), worst, trials - trials_one, match::kIterMax,
+                static_cast<double>(total_one) / trials_one, worst_one, trials_one);
+}
+
+// Every input gets single cells for four outputs at once, then drains
+void Bench::run_one_cell(int trials) {
+    for (int t = 0; t < trials; t++) {
+        fixed_budget_ = -1;
+        for (int i = 0; i < n_; i++) {
+            for (int k = 0; k < std::min(4, n_); k++) {
+                const int x = (i * n_ + rng_.below(n_)) * 8 + rng_.below(classes_);
+                if (cells_[x] == 0) {
+                    cells_[x] = 1;
+                    cells_arrived_++;
+                }
+            }
+        }
+        if (!drain(2000)) {
+            error("single cells not drained");
+            return;
+        }
+    }
+}
+
 // Snapshots on even phases until the given number of matchings has issued
 void Bench::run_stream(long matchings) {
     const long target = issued_ + matchings;
@@ -810,7 +1009,7 @@ void Bench::run_stream(long matchings) {
             take = true;
             pending--;
             taken_++;
-            snap = make_snapshot();
+            snap = closed_ ? next_snap_ : make_snapshot();
             budget = fixed_budget_ >= 0 ? fixed_budget_ : rng_.below(8);
         }
         tick(take, snap, budget);
@@ -849,6 +1048,7 @@ void Bench::report() const {
     if (opt_.test == "reset") {
         std::printf(", %ld resets in traffic, %ld snapshots in the first cycle after a reset", resets_ - 1, taken_after_reset_);
     }
+    if (closed_) std::printf(", %ld cells arrived, %ld issued", cells_arrived_, cells_issued_);
     std::printf("\n");
 }
 
@@ -889,6 +1089,33 @@ int Bench::run() {
         junk_on_ = true;
         reset_countdown_ = rng_.range(30, 300);
         run_stream(opt_.matchings);
+    } else if (opt_.test == "closed") {
+        // Cells from request aggregation's rule, light to overloaded, one
+        // class and all eight, every budget and budgets changing mid-stream
+        closed_ = true;
+        cells_.assign(n_ * n_ * 8, 0);
+        next_snap_ = Snapshot(n_);
+        const double loads[] = {0.1, 0.5, 0.9, 1.0};
+        for (int c : {1, 8}) {
+            classes_ = c;
+            for (double load : loads) {
+                arrival_ = load;
+                for (int b = 0; b <= match::kIterMax; b++) {
+                    fixed_budget_ = b == 0 ? -1 : b;
+                    run_stream(opt_.matchings / 40);
+                }
+            }
+        }
+        arrival_ = 0.0;
+        fixed_budget_ = -1;
+        if (!drain(4000)) error("cells left after the closed-loop drain");
+    } else if (opt_.test == "single") {
+        closed_ = true;
+        cells_.assign(n_ * n_ * 8, 0);
+        next_snap_ = Snapshot(n_);
+        classes_ = 8;
+        run_three_single(static_cast<int>(std::max(8L, opt_.matchings / 50)));
+        run_one_cell(static_cast<int>(std::max(4L, opt_.matchings / 200)));
     } else {
         std::printf("FAIL %s: unknown test\n", name.c_str());
         return 1;
@@ -899,7 +1126,7 @@ int Bench::run() {
     report();
     if (issued_ == 0) error("no matching issued");
     if (opt_.test == "same_voq" && same_checked_ == 0) error("directed VOQ never checked");
-    if (dominant_checked_ == 0) error("no dominant request seen");
+    if (dominant_checked_ == 0 && opt_.test != "single") error("no dominant request seen");
     if (opt_.test == "reset" && (resets_ < 3 || taken_after_reset_ < 3)) error("too few resets in mid-traffic");
     if (errors_ > 0) {
         std::printf("FAIL %s: %ld errors\n", name.c_str(), errors_);

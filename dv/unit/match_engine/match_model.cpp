@@ -1,6 +1,9 @@
 // Reference model of the matching engine. Each cycle every matching in flight
 // takes the step its age calls for, reading the round-robin pointers as they
 // stood at the start of the cycle; iteration-1 accepts move them at the end.
+// The live mask follows the rule as written: a request that was not clear
+// is blocked while a matching up to seven numbers older is in flight and
+// holds the pair, or has issued the pair, as seen one cycle earlier.
 #include "match_model.h"
 
 #include <algorithm>
@@ -32,7 +35,10 @@ Matching::Matching(int ports, long num, long cycle, int bud, const Snapshot& s)
       out_mc_src(ports, -1),
       out_mc_class(ports, 0),
       grant(ports, -1),
-      step(ports, kStepNone) {}
+      step(ports, kStepNone),
+      blocked(ports * ports, 0),
+      blocked_next(ports * ports, 0),
+      open_at_load(ports * ports, 0) {}
 
 EngineModel::EngineModel(int ports) : n_(ports), steps_per_block_(ports / kBlocks) { reset(); }
 
@@ -41,6 +47,7 @@ void EngineModel::reset() {
     grant_ptr_.assign(n_, 0);
     accept_ptr_.assign(n_, 0);
     for (auto& s : slots_) s.reset();
+    for (auto& r : issued_) r = Record{};
 }
 
 int EngineModel::clamp_budget(int raw) {
@@ -51,10 +58,43 @@ int EngineModel::clamp_budget(int raw) {
 
 bool EngineModel::hold_valid(int slot) const { return slots_[slot] != nullptr; }
 
+// A request still counts until the completion load drops it
+bool EngineModel::requested(const Matching& m, int i, int j) const {
+    if (!m.snap.r(i, j)) return false;
+    return !m.loaded || m.open_at_load[i * n_ + j] || m.in_uc[i] == j;
+}
+
 bool EngineModel::hold(int slot, int i, int j) const {
     const Matching* m = slots_[slot].get();
-    if (!m || !m->snap.r(i, j)) return false;
+    if (!m || !requested(*m, i, j)) return false;
     return m->in_uc[i] == j || (m->in_free(i) && m->out_free(j));
+}
+
+bool EngineModel::hold_firm(int slot, int i, int j) const {
+    const Matching* m = slots_[slot].get();
+    return m && m->snap.r(i, j) && m->in_uc[i] == j;
+}
+
+// Whether matching number can still take, or has taken, pair (i, j)
+bool EngineModel::touched(long number, int i, int j) const {
+    if (number < 0) return false;
+    const int slot = static_cast<int>(number % kSlots);
+    const Matching* m = slots_[slot].get();
+    if (m && m->number == number) return hold(slot, i, j);
+    const Record& r = issued_[slot];
+    return r.number == number && r.dest[i] == j;
+}
+
+void EngineModel::update_mask(Matching& m) const {
+    for (int i = 0; i < n_; i++) {
+        for (int j = 0; j < n_; j++) {
+            bool block = false;
+            if (m.snap.r(i, j) && !m.snap.clear(i, j)) {
+                for (long d = 1; d < kSlots && !block; d++) block = touched(m.number - d, i, j);
+            }
+            m.blocked_next[i * n_ + j] = block;
+        }
+    }
 }
 
 const Matching* EngineModel::in_slot(int slot) const { return slots_[slot].get(); }
@@ -117,7 +157,7 @@ std::vector<int> EngineModel::grant_step(const Matching& m, int iteration) const
         if (!m.out_free(j)) continue;
         std::vector<int> level(n_, -1);
         for (int i = 0; i < n_; i++) {
-            if (m.snap.r(i, j) && m.in_free(i) && !received[i]) level[i] = m.snap.l(i, j);
+            if (m.snap.r(i, j) && !m.blocked[i * n_ + j] && m.in_free(i) && !received[i]) level[i] = m.snap.l(i, j);
         }
         grants[j] = pick(level, grant_ptr_[j]);
     }
@@ -134,6 +174,10 @@ std::vector<int> EngineModel::accept_step(const Matching& m, int iteration) {
             if (m.grant[j] == i && m.out_free(j)) {
                 level[j] = m.snap.l(i, j);
                 offered = true;
+                // A mask never grows, so a granted pair is still open
+                if (m.blocked[i * n_ + j] && error_.empty()) {
+                    error_ = "granted pair " + std::to_string(i) + "," + std::to_string(j) + " masked at the accept";
+                }
             }
         }
         if (offered && !m.in_free(i) && error_.empty()) {
@@ -150,7 +194,7 @@ void EngineModel::complete_block(Matching& m, int block) const {
         const int diagonal = (start + block * steps_per_block_ + s) % n_;
         for (int i = 0; i < n_; i++) {
             const int j = (i + diagonal) % n_;
-            if (m.snap.r(i, j) && m.in_free(i) && m.out_free(j)) {
+            if (m.open_at_load[i * n_ + j] && m.in_free(i) && m.out_free(j)) {
                 m.in_uc[i] = j;
                 m.out_uc[j] = i;
                 m.step[i] = kStepCompletion;
@@ -183,6 +227,11 @@ void EngineModel::step(long cycle, bool even_phase, bool take, const Snapshot& s
                        const Claims& early, const Claims& late) {
     std::vector<int> grant_next = grant_ptr_;
     std::vector<int> accept_next = accept_ptr_;
+
+    // Masks for the next cycle from the state at the start of this one
+    for (auto& slot : slots_) {
+        if (slot) update_mask(*slot);
+    }
 
     for (auto& slot : slots_) {
         if (!slot) continue;
@@ -218,15 +267,29 @@ void EngineModel::step(long cycle, bool even_phase, bool take, const Snapshot& s
             m.grant.assign(n_, -1);
         }
 
+        // The load reads the mask of this cycle, like the last accept
+        if (offset == kOffsetComplete - 1) {
+            for (int x = 0; x < n_ * n_; x++) m.open_at_load[x] = m.snap.req[x] && !m.blocked[x];
+            m.loaded = true;
+        }
+
         if (offset >= kOffsetComplete && offset < kOffsetComplete + kBlocks) {
             complete_block(m, offset - kOffsetComplete);
         }
         if (offset == kOffsetLate) apply_claims(m, late, true);
     }
 
-    // Issue releases the slot on the same edge
+    // Issue releases the slot on the same edge and records its matches
     for (auto& slot : slots_) {
-        if (slot && cycle - slot->start == kLatency) slot.reset();
+        if (slot && cycle - slot->start == kLatency) {
+            Record& r = issued_[slot->slot];
+            r.number = slot->number;
+            r.dest = slot->in_uc;
+            slot.reset();
+        }
+    }
+    for (auto& slot : slots_) {
+        if (slot) slot->blocked = slot->blocked_next;
     }
 
     grant_ptr_ = grant_next;

@@ -30,9 +30,12 @@ struct Snapshot {
     std::vector<uint8_t> req;
     std::vector<uint8_t> cls;
     std::vector<uint8_t> lvl;
+    std::vector<uint8_t> clr;  // request clear of every older hold
 
-    explicit Snapshot(int ports = 0) : n(ports), req(ports * ports), cls(ports * ports), lvl(ports * ports) {}
+    explicit Snapshot(int ports = 0)
+        : n(ports), req(ports * ports), cls(ports * ports), lvl(ports * ports), clr(ports * ports) {}
     bool r(int i, int j) const { return req[i * n + j] != 0; }
+    bool clear(int i, int j) const { return clr[i * n + j] != 0; }
     int c(int i, int j) const { return cls[i * n + j]; }
     int l(int i, int j) const { return lvl[i * n + j]; }
 };
@@ -82,6 +85,14 @@ struct Matching {
     std::vector<int> grant;        // last grant step, input per output
     std::vector<int> step;         // step that matched each input
 
+    // Live mask: blocked pairs used in this cycle, and those computed for the
+    // next one. At the completion load the open requests are fixed and the
+    // others dropped.
+    std::vector<uint8_t> blocked;
+    std::vector<uint8_t> blocked_next;
+    std::vector<uint8_t> open_at_load;
+    bool loaded = false;
+
     Matching(int ports, long num, long cycle, int bud, const Snapshot& s);
     bool in_free(int i) const { return in_uc[i] < 0 && in_mc_class[i] < 0; }
     bool out_free(int j) const { return out_uc[j] < 0 && out_mc_src[j] < 0; }
@@ -97,6 +108,7 @@ public:
     // Expected outputs in the current cycle, from the registered state
     bool hold_valid(int slot) const;
     bool hold(int slot, int i, int j) const;
+    bool hold_firm(int slot, int i, int j) const;
     const Matching* in_slot(int slot) const;
     const Matching* at_offset(long cycle, int offset) const;
     Issue expected_issue(long cycle) const;
@@ -119,6 +131,17 @@ private:
     std::vector<int> accept_ptr_;
     std::array<std::unique_ptr<Matching>, kSlots> slots_;
     std::string error_;
+
+    // Unicast matches of issued matchings, kept by matching number
+    struct Record {
+        long number = -1;
+        std::vector<int> dest;
+    };
+    std::array<Record, kSlots> issued_;
+
+    bool requested(const Matching& m, int i, int j) const;
+    bool touched(long number, int i, int j) const;
+    void update_mask(Matching& m) const;
 
     std::vector<int> grant_step(const Matching& m, int iteration) const;
     std::vector<int> accept_step(const Matching& m, int iteration);

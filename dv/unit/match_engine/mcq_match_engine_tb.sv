@@ -15,8 +15,10 @@ module mcq_match_engine_tb
     input  logic   [   NUM_PORTS-1:0][NUM_PORTS-1:0]                req,
     input  class_t [   NUM_PORTS-1:0][NUM_PORTS-1:0]                req_class,
     input  level_t [   NUM_PORTS-1:0][NUM_PORTS-1:0]                req_level,
+    input  logic   [   NUM_PORTS-1:0][NUM_PORTS-1:0]                req_clear,
     output logic   [MAX_INFLIGHT-1:0]                               hold_valid,
     output logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold,
+    output logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_firm,
     output class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_class,
 
     // Multicast scheduler side
@@ -71,8 +73,10 @@ module mcq_match_engine_tb
   assign snapshot.req_class    = req_class;
   assign snapshot.req_level    = req_level;
   assign snapshot.req_count    = '0;
+  assign snapshot.req_clear    = req_clear;
   assign hold_valid            = snapshot.hold_valid;
   assign hold                  = snapshot.hold;
+  assign hold_firm             = snapshot.hold_firm;
   assign hold_class            = snapshot.hold_class;
 
   assign early_valid           = mcast.early_valid;

@@ -109,6 +109,7 @@ module tb_request_agg;
 
   // Engine model: one slot per matching in flight
   bit slot_busy[K];
+  longint slot_sequence[K];
   longint slot_issue_at[K];
   longint slot_start[K];
   bit slot_req[K][N][N];
@@ -129,6 +130,23 @@ module tb_request_agg;
     return slot_req[k][i][j] && slot_dest[k][i] == NONE && slot_src[k][j] == NONE && !slot_mcast[k][i];
   endfunction
 
+  function automatic bit holds_matched(int k, int i, int j);
+    return slot_busy[k] && slot_dest[k][i] == j;
+  endfunction
+
+  // Holds of the matchings older than slot k in a class
+  function automatic int older_holds(int k, int i, int j, class_t c);
+    int holders;
+    holders = 0;
+    for (int o = 0; o < K; o++) begin
+      if (slot_busy[o] && slot_sequence[o] < slot_sequence[k] && holds(o, i, j) &&
+          slot_class[o][i][j] == c) begin
+        holders++;
+      end
+    end
+    return holders;
+  endfunction
+
   // Masks and levels, as driven in this cycle and in the one before
   bit cur_up[N];
   bit prev_up[N];
@@ -142,6 +160,7 @@ module tb_request_agg;
   // Expected snapshot, computed in the odd cycle
   bit expect_valid;
   bit expect_req[N][N];
+  bit expect_clear[N][N];
   int expect_class[N][N];
   int expect_level[N][N];
   int expect_count[N][N];
@@ -151,6 +170,7 @@ module tb_request_agg;
   int snapshots;
   int snapshots_watched;
   int single_requests[4];
+  int single_clear[4];
   int snapshots_with_any;
   int cells_issued;
   longint first_issue_cycle;
@@ -213,24 +233,31 @@ module tb_request_agg;
     for (int i = 0; i < N; i++) begin
       for (int j = 0; j < N; j++) begin
         int best;
+        bit best_clear;
         best = NONE;
+        best_clear = 1'b0;
         for (int c = 0; c < C; c++) begin
           int holders;
+          int matched;
           bit open;
           holders = 0;
+          matched = 0;
           for (int k = 0; k < K; k++) begin
-            if (holds(k, i, j) && slot_class[k][i][j] == class_t'(c)) begin
-              holders++;
+            if (slot_busy[k] && slot_class[k][i][j] == class_t'(c)) begin
+              holders += int'(holds(k, i, j));
+              matched += int'(holds_matched(k, i, j));
             end
           end
           open = prev_enable[c] && !prev_bp[j][c] && prev_up[i] && prev_up[j];
-          if (ref_count[i][j][c] > holders && open) begin
+          if (ref_count[i][j][c] > matched && open) begin
             if (best == NONE || prev_level[c] >= prev_level[best]) begin
               best = c;
+              best_clear = ref_count[i][j][c] > holders;
             end
           end
         end
         expect_req[i][j]   = best != NONE;
+        expect_clear[i][j] = best != NONE && best_clear;
         expect_class[i][j] = (best == NONE) ? 0 : best;
         expect_level[i][j] = (best == NONE) ? 0 : prev_level[best];
         expect_count[i][j] = (best == NONE) ? 0 : ref_count[i][j][best];
@@ -257,6 +284,15 @@ module tb_request_agg;
                req,
                expect_req[i][j]
                ));
+        end else if (req && snapshot.req_clear[i][j] != expect_clear[i][j]) begin
+          fail($sformatf(
+               "cycle %0d input %0d output %0d: req_clear %0b, model %0b",
+               cycle,
+               i,
+               j,
+               snapshot.req_clear[i][j],
+               expect_clear[i][j]
+               ));
         end else if (req && (int'(snapshot.req_class[i][j]) != expect_class[i][j] ||
                              int'(snapshot.req_level[i][j]) != expect_level[i][j] ||
                              int'(snapshot.req_count[i][j]) != expect_count[i][j])) begin
@@ -277,7 +313,7 @@ module tb_request_agg;
     end
   endtask
 
-  // No pair is held by more matchings in a class than its count allows
+  // No pair is matched by more matchings in a class than its count allows
   task automatic check_holds();
     for (int i = 0; i < N; i++) begin
       for (int j = 0; j < N; j++) begin
@@ -286,14 +322,14 @@ module tb_request_agg;
           holders[c] = 0;
         end
         for (int k = 0; k < K; k++) begin
-          if (holds(k, i, j)) begin
+          if (holds_matched(k, i, j)) begin
             holders[slot_class[k][i][j]]++;
           end
         end
         for (int c = 0; c < C; c++) begin
           if (holders[c] > ref_count[i][j][c]) begin
             fail($sformatf(
-                 "cycle %0d input %0d output %0d class %0d held by %0d with count %0d",
+                 "cycle %0d input %0d output %0d class %0d matched by %0d with count %0d",
                  cycle,
                  i,
                  j,
@@ -363,7 +399,9 @@ module tb_request_agg;
     end
   endtask
 
-  // One matching step: take requested pairs whose input and output are free
+  // One matching step: take requested pairs whose input and output are free,
+  // while the count exceeds the holds of the older matchings (the exact live
+  // rule; the engine applies a stricter one)
   task automatic match_step(int k, int percent);
     int order[$];
     for (int index = 0; index < N * N; index++) begin
@@ -376,7 +414,9 @@ module tb_request_agg;
       i = order[index] / N;
       j = order[index] % N;
       if (slot_req[k][i][j] && slot_dest[k][i] == NONE && slot_src[k][j] == NONE &&
-          !slot_mcast[k][i] && chance(
+          !slot_mcast[k][i] &&
+          ref_count[i][j][slot_class[k][i][j]] > older_holds(k, i, j, slot_class[k][i][j]) &&
+          chance(
               percent
           )) begin
         slot_dest[k][i] = j;
@@ -390,7 +430,8 @@ module tb_request_agg;
   task automatic directed_step(int k);
     case (test_name)
       "three_single": begin
-        if (slot_req[k][0][0]) begin
+        if (slot_req[k][0][0] && slot_dest[k][0] == NONE &&
+            ref_count[0][0][slot_class[k][0][0]] > older_holds(k, 0, 0, slot_class[k][0][0])) begin
           slot_dest[k][0] = 0;
           slot_src[k][0]  = 0;
         end
@@ -421,6 +462,7 @@ module tb_request_agg;
     end
     k = free_slots[random_below(free_slots.size())];
     slot_busy[k] = 1'b1;
+    slot_sequence[k] = next_matching;
     next_matching++;
     latency = longint'(MAX_LATENCY);
     if (test_name == "random") begin
@@ -563,6 +605,7 @@ module tb_request_agg;
   task automatic drive(input logic [N-1:0] inc_valid, input voq_t [N-1:0] inc_voq);
     logic [K-1:0] hold_valid;
     logic [K-1:0][N-1:0][N-1:0] hold;
+    logic [K-1:0][N-1:0][N-1:0] hold_firm;
     class_t [K-1:0][N-1:0][N-1:0] hold_class;
     issue_in_t [N-1:0] by_input;
     logic issue_valid;
@@ -577,6 +620,7 @@ module tb_request_agg;
       for (int i = 0; i < N; i++) begin
         for (int j = 0; j < N; j++) begin
           hold[k][i][j] = slot_busy[k] ? holds(k, i, j) : 1'($urandom);
+          hold_firm[k][i][j] = slot_busy[k] ? holds_matched(k, i, j) : 1'($urandom);
           hold_class[k][i][j] = holds(k, i, j) ? slot_class[k][i][j] : class_t'($urandom);
         end
       end
@@ -621,6 +665,7 @@ module tb_request_agg;
     drv_inc_voq <= inc_voq;
     snapshot.hold_valid <= hold_valid;
     snapshot.hold <= hold;
+    snapshot.hold_firm <= hold_firm;
     snapshot.hold_class <= hold_class;
     issue.valid <= issue_valid;
     issue.plane <= 1'($urandom);
@@ -648,6 +693,9 @@ module tb_request_agg;
           if (snapshot.req[0][j]) begin
             single_requests[j]++;
           end
+          if (snapshot.req[0][j] && snapshot.req_clear[0][j]) begin
+            single_clear[j]++;
+          end
         end
         if (snapshot.req[0][1] || snapshot.req[0][2] || snapshot.req[0][3]) begin
           snapshots_with_any++;
@@ -660,21 +708,25 @@ module tb_request_agg;
   task automatic final_checks();
     case (test_name)
       "three_single": begin
-        // Matching m's first matches show in its holds match_delay + 1 cycles
-        // after its snapshot. Until then m holds all three cells, so the next
-        // (match_delay + 1) / 2 snapshots cannot request them and each cell
-        // is requested once per period of that many snapshots plus one.
-        int period;
+        // The engine model takes only input 0 to output 0, so nothing ever
+        // matches the three single cells. Pending holds do not stop a
+        // request, so every snapshot requests all three, and none is clear
+        // while an older matching still holds it.
         int needed;
-        period = (match_delay + 1) / 2 + 1;
-        needed = snapshots_watched / period;
-        $display("three_single: of %0d snapshots, %0d %0d %0d request cells 1 2 3, %0d any",
+        needed = snapshots_watched;
+        $display("three_single: of %0d snapshots, %0d %0d %0d request cells 1 2 3 (%0d %0d %0d clear), %0d any",
                  snapshots_watched, single_requests[1], single_requests[2], single_requests[3],
-                 snapshots_with_any);
+                 single_clear[1], single_clear[2], single_clear[3], snapshots_with_any);
         if (snapshots_watched < 100) begin
           fail($sformatf("three single cells: only %0d snapshots watched", snapshots_watched));
         end
         for (int j = 1; j <= 3; j++) begin
+          // Clear only when the matching before has already taken input 0
+          if ((match_delay == 0 && single_clear[j] != single_requests[j]) ||
+              (match_delay >= 2 && single_clear[j] != 0)) begin
+            fail($sformatf("single cell for output %0d clear in %0d of %0d requests with match_delay %0d",
+                           j, single_clear[j], single_requests[j], match_delay));
+          end
           if (single_requests[j] < needed) begin
             fail($sformatf(
                  "single cell for output %0d requested in %0d of %0d snapshots, need %0d",
@@ -730,6 +782,7 @@ module tb_request_agg;
     snapshots_with_any = 0;
     for (int j = 0; j < 4; j++) begin
       single_requests[j] = 0;
+      single_clear[j] = 0;
     end
     watch = 1'b0;
     reset_at = 0;
