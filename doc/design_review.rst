@@ -27,20 +27,28 @@ that the covering test is not in place yet.
        and a kept one takes the snapshot's class. Validity requires every
        matched pair to be a snapshot request.
      - Not in place: the queue-proportional starter is not built yet. The
-       engine checker already asserts matched implies requested.
+       engine checker already asserts that every matched pair is a request
+       of its snapshot that was open when taken.
    * - 2
      - Every request reserved its pair for the whole 16-cycle flight, so an
        input with single cells for three outputs sent one cell per eight
        matchings instead of one per matching.
      - high
      - A matching holds a pair only while it has matched it, or while the
-       pair is in its snapshot and neither end is matched yet.
-     - Unit tests ``request_agg_three_single_p4`` (one per matching when
-       the first matches are visible a cycle after the snapshot) and
-       ``request_agg_three_single_iterated_p4`` (one in three with the
-       engine's first accept four cycles after the snapshot). Top test
-       ``review_three_single_cells`` fails: the cells leave about six cycles
-       apart, which is listed as a known issue.
+       pair is in its snapshot and neither end is matched yet. The rule is
+       applied live: a pair is requested while its count exceeds the older
+       matched holds, and a request the pending holds could still exhaust
+       is masked in the engine while an older matching holds or has issued
+       the pair.
+     - Unit tests ``match_engine_single_p4``, ``_p8`` and ``_p32`` (three
+       single cells in three consecutive matchings at budgets 2 to 4, and
+       single-cell bursts on every input), ``match_engine_closed_*``
+       (requests built from cell counts in the bench, a cell matched twice
+       fails), ``request_agg_three_single_*`` (every snapshot requests the
+       three cells, clear only when the older matching has taken the
+       input). Top test ``review_three_single_cells``. With a budget of one
+       the third cell can wait two more matchings, which the unit test
+       measures.
    * - 3
      - In the late multicast fill an input offered heads of two classes.
        Output 1 took one, output 2 was granted the other, which the input
@@ -105,7 +113,9 @@ that the covering test is not in place yet.
      - Top-up only from a count that drops at issue.
      - Request-aggregation checker (no underflow), unit tests
        ``request_agg_drain_p8`` and ``ingress_buffer_same_voq_p8`` (count
-       increments against the model), top test ``review_deep_voq``.
+       increments against the model), ``match_engine_closed_*`` (no cell
+       matched twice when pending holds no longer block a request), top test
+       ``review_deep_voq``.
    * - 10
      - Queue descriptors need three reads and three writes per slot, which a
        one-port RAM cannot give.

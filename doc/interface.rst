@@ -399,6 +399,36 @@ Where requests meet on one resource, the outcome is:
 * A credit returned in the same cycle as a cell is sent in its class is
   counted, so the count moves by zero.
 
+The scheduler starts a matching every two cycles and each takes 14 cycles
+from its snapshot to its issue, so up to seven older matchings are in flight
+when a matching's requests are formed. A matching holds a pair while it has
+matched it, or while the pair is in its snapshot and neither the input nor the
+output is matched yet in it. A pair (i, j) is requested in class ``c`` while
+the queue's count of cells not yet issued exceeds the number of older
+matchings that have matched the pair in ``c``, so a queue that an older
+matching only holds pending is still requested. Such a request is marked
+clear when the count also exceeds the pending holds. A request that is not
+clear is taken only while no older matching in flight holds the pair and none
+has issued it since the snapshot. The engine applies this rule at every grant
+step and at the load of the completion pass, from the state of the cycle
+before, and the completion pass ends maximal over the requests open at its
+load. The rule never takes more cells than a queue holds, because a hold only
+shrinks (a pending pair becomes matched or is released) and an issue lowers
+the count in the same cycle as it ends its hold.
+
+Two consequences can be seen at the ports. A queue holding one cell is taken
+by exactly one matching. An input holding single cells for three outputs, and
+nothing else competing, sends them in three consecutive matchings, one every
+two cycles, with an ``ITER_BUDGET`` of two or more (make target
+``test-review_three_single_cells``, which runs at the reset budget of four).
+With a budget of one the second cell is taken in the completion pass, and up
+to two matchings can pass before the third is taken.
+
+``ITER_BUDGET`` is read at each snapshot and kept by that matching for its
+whole flight. A write therefore takes effect at the first snapshot after the
+four cycles in which the units see the new value, and matchings already in
+flight finish with the budget they started with.
+
 Latency and targets
 -------------------
 

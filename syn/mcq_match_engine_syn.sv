@@ -16,9 +16,11 @@ module mcq_match_engine_syn
     input class_t       [NUM_PORTS-1:0][NUM_PORTS-1:0] req_class,
     input level_t       [NUM_PORTS-1:0][NUM_PORTS-1:0] req_level,
     input sched_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] req_count,
+    input logic         [NUM_PORTS-1:0][NUM_PORTS-1:0] req_clear,
 
     output logic   [MAX_INFLIGHT-1:0]                               hold_valid,
     output logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold,
+    output logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_firm,
     output class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_class,
 
     output logic                        early_valid,
@@ -60,8 +62,10 @@ module mcq_match_engine_syn
   assign snapshot.req_class    = req_class;
   assign snapshot.req_level    = req_level;
   assign snapshot.req_count    = req_count;
+  assign snapshot.req_clear    = req_clear;
   assign hold_valid            = snapshot.hold_valid;
   assign hold                  = snapshot.hold;
+  assign hold_firm             = snapshot.hold_firm;
   assign hold_class            = snapshot.hold_class;
 
   assign early_valid           = mcast.early_valid;

@@ -20,9 +20,11 @@ module mcq_request_agg_syn
     output class_t       [NUM_PORTS-1:0][NUM_PORTS-1:0] req_class,
     output level_t       [NUM_PORTS-1:0][NUM_PORTS-1:0] req_level,
     output sched_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] req_count,
+    output logic         [NUM_PORTS-1:0][NUM_PORTS-1:0] req_clear,
 
     input logic   [MAX_INFLIGHT-1:0]                               hold_valid,
     input logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold,
+    input logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_firm,
     input class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_class,
 
     input logic                       issue_valid,
@@ -53,8 +55,10 @@ module mcq_request_agg_syn
   assign req_class           = snapshot.req_class;
   assign req_level           = snapshot.req_level;
   assign req_count           = snapshot.req_count;
+  assign req_clear           = snapshot.req_clear;
   assign snapshot.hold_valid = hold_valid;
   assign snapshot.hold       = hold;
+  assign snapshot.hold_firm  = hold_firm;
   assign snapshot.hold_class = hold_class;
 
   assign issue.valid         = issue_valid;

@@ -58,83 +58,83 @@ module mcq_match_engine
   end
 
   // Snapshots and the stage pipeline
-  logic                                                        take;
-  logic       [    NUMBER_W-1:0]                               number;
-  logic       [      ITER_W-1:0]                               budget;
-  logic       [ MATCH_LATENCY:1]                               stage_valid;
-  logic       [ MATCH_LATENCY:1][ NUMBER_W-1:0]                stage_number;
-  logic       [   OFFSET_LOAD:1][   ITER_W-1:0]                stage_budget;
+  logic                                                          take;
+  logic       [    NUMBER_W-1:0]                                 number;
+  logic       [      ITER_W-1:0]                                 budget;
+  logic       [ MATCH_LATENCY:1]                                 stage_valid;
+  logic       [ MATCH_LATENCY:1][   NUMBER_W-1:0]                stage_number;
+  logic       [   OFFSET_LOAD:1][     ITER_W-1:0]                stage_budget;
 
   // Snapshot by output, [output][input], and its level bit planes
-  port_mask_t [   NUM_PORTS-1:0]                               column;
-  port_mask_t [   NUM_PORTS-1:0][  LEVEL_W-1:0]                column_level_bit;
-  port_mask_t [   NUM_PORTS-1:0]                               column_thin;
+  port_mask_t [   NUM_PORTS-1:0]                                 column;
+  port_mask_t [   NUM_PORTS-1:0][    LEVEL_W-1:0]                column_level_bit;
+  port_mask_t [   NUM_PORTS-1:0]                                 column_thin;
 
   // Early summary of the unicast requests per output
-  port_mask_t                                                  summary_request;
-  level_t     [   NUM_PORTS-1:0]                               summary_level;
-  port_mask_t                                                  early_request;
-  level_t     [   NUM_PORTS-1:0]                               early_level;
+  port_mask_t                                                    summary_request;
+  level_t     [   NUM_PORTS-1:0]                                 summary_level;
+  port_mask_t                                                    early_request;
+  level_t     [   NUM_PORTS-1:0]                                 early_level;
 
   // Bank schedule
-  logic       [       BANKS-1:0]                               grant_active;
-  logic       [       BANKS-1:0]                               grant_first;
-  logic       [       BANKS-1:0][   MASK_LANE_W-1:0]                grant_lane;
-  logic       [       BANKS-1:0][  INDEX_W-1:0]                grant_index;
-  logic       [       BANKS-1:0]                               accept_active;
-  logic       [       BANKS-1:0]                               accept_first;
-  logic       [       BANKS-1:0][  INDEX_W-1:0]                accept_index;
-  logic       [       BANKS-1:0]                               complete_active;
-  logic       [       BANKS-1:0][  BLOCK_W-1:0]                complete_block;
-  logic       [       BANKS-1:0][  INDEX_W-1:0]                complete_index;
+  logic       [       BANKS-1:0]                                 grant_active;
+  logic       [       BANKS-1:0]                                 grant_first;
+  logic       [       BANKS-1:0][MASK_LANE_W-1:0]                grant_lane;
+  logic       [       BANKS-1:0][    INDEX_W-1:0]                grant_index;
+  logic       [       BANKS-1:0]                                 accept_active;
+  logic       [       BANKS-1:0]                                 accept_first;
+  logic       [       BANKS-1:0][    INDEX_W-1:0]                accept_index;
+  logic       [       BANKS-1:0]                                 complete_active;
+  logic       [       BANKS-1:0][    BLOCK_W-1:0]                complete_block;
+  logic       [       BANKS-1:0][    INDEX_W-1:0]                complete_index;
 
   // Store reads
-  logic       [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] slot_req;
-  port_mask_t [       BANKS-1:0][NUM_PORTS-1:0]                grant_req;
-  port_mask_t [       BANKS-1:0][NUM_PORTS-1:0][  LEVEL_W-1:0] grant_level_bit;
-  logic       [       BANKS-1:0]                               grant_copy;
-  port_mask_t [       BANKS-1:0][NUM_PORTS-1:0]                grant_open;
-  logic       [   NUM_PORTS-1:0][NUM_PORTS-1:0]                load_req;
-  logic       [   NUM_PORTS-1:0][NUM_PORTS-1:0]                load_block;
-  logic       [   NUM_PORTS-1:0][NUM_PORTS-1:0]                load_open;
-  class_t     [   NUM_PORTS-1:0][NUM_PORTS-1:0]                issue_class;
+  logic       [MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] slot_req;
+  port_mask_t [       BANKS-1:0][  NUM_PORTS-1:0]                grant_req;
+  port_mask_t [       BANKS-1:0][  NUM_PORTS-1:0][  LEVEL_W-1:0] grant_level_bit;
+  logic       [       BANKS-1:0]                                 grant_copy;
+  port_mask_t [       BANKS-1:0][  NUM_PORTS-1:0]                grant_open;
+  logic       [   NUM_PORTS-1:0][  NUM_PORTS-1:0]                load_req;
+  logic       [   NUM_PORTS-1:0][  NUM_PORTS-1:0]                load_block;
+  logic       [   NUM_PORTS-1:0][  NUM_PORTS-1:0]                load_open;
+  class_t     [   NUM_PORTS-1:0][  NUM_PORTS-1:0]                issue_class;
 
   // State views and writes
-  port_mask_t [       BANKS-1:0]                               grant_in_matched;
-  port_mask_t [       BANKS-1:0]                               grant_out_matched;
-  port_mask_t [       BANKS-1:0]                               accept_out_matched;
-  port_mask_t [       BANKS-1:0]                               accept_in_set;
-  port_t      [       BANKS-1:0][NUM_PORTS-1:0]                accept_in_dest;
-  port_mask_t [       BANKS-1:0]                               accept_out_set;
-  port_mask_t [       BANKS-1:0]                               complete_in_matched;
-  port_mask_t [       BANKS-1:0]                               complete_out_matched;
-  port_mask_t [       BANKS-1:0]                               complete_in_set;
-  port_t      [       BANKS-1:0][NUM_PORTS-1:0]                complete_in_dest;
-  port_mask_t [       BANKS-1:0]                               complete_out_set;
-  port_mask_t                                                  issue_uc_valid;
-  port_t      [   NUM_PORTS-1:0]                               issue_uc_dest;
-  port_mask_t                                                  issue_mc_busy;
-  port_mask_t                                                  issue_mc_claim;
-  port_t      [   NUM_PORTS-1:0]                               issue_mc_src;
-  class_t     [   NUM_PORTS-1:0]                               issue_mc_class;
+  port_mask_t [       BANKS-1:0]                                 grant_in_matched;
+  port_mask_t [       BANKS-1:0]                                 grant_out_matched;
+  port_mask_t [       BANKS-1:0]                                 accept_out_matched;
+  port_mask_t [       BANKS-1:0]                                 accept_in_set;
+  port_t      [       BANKS-1:0][  NUM_PORTS-1:0]                accept_in_dest;
+  port_mask_t [       BANKS-1:0]                                 accept_out_set;
+  port_mask_t [       BANKS-1:0]                                 complete_in_matched;
+  port_mask_t [       BANKS-1:0]                                 complete_out_matched;
+  port_mask_t [       BANKS-1:0]                                 complete_in_set;
+  port_t      [       BANKS-1:0][  NUM_PORTS-1:0]                complete_in_dest;
+  port_mask_t [       BANKS-1:0]                                 complete_out_set;
+  port_mask_t                                                    issue_uc_valid;
+  port_t      [   NUM_PORTS-1:0]                                 issue_uc_dest;
+  port_mask_t                                                    issue_mc_busy;
+  port_mask_t                                                    issue_mc_claim;
+  port_t      [   NUM_PORTS-1:0]                                 issue_mc_src;
+  class_t     [   NUM_PORTS-1:0]                                 issue_mc_class;
 
   // Round-robin pointers and their moves
-  port_t      [   NUM_PORTS-1:0]                               grant_ptr;
-  port_t      [   NUM_PORTS-1:0]                               accept_ptr;
-  port_mask_t [       BANKS-1:0]                               grant_ptr_write;
-  port_t      [       BANKS-1:0][NUM_PORTS-1:0]                grant_ptr_next;
-  port_mask_t [       BANKS-1:0]                               accept_ptr_write;
-  port_t      [       BANKS-1:0][NUM_PORTS-1:0]                accept_ptr_next;
+  port_t      [   NUM_PORTS-1:0]                                 grant_ptr;
+  port_t      [   NUM_PORTS-1:0]                                 accept_ptr;
+  port_mask_t [       BANKS-1:0]                                 grant_ptr_write;
+  port_t      [       BANKS-1:0][  NUM_PORTS-1:0]                grant_ptr_next;
+  port_mask_t [       BANKS-1:0]                                 accept_ptr_write;
+  port_t      [       BANKS-1:0][  NUM_PORTS-1:0]                accept_ptr_next;
 
   // Live masks
-  logic       [       MASK_LANES-1:0][INFLIGHT_W-1:0]               lane_slot;
-  port_mask_t [       MASK_LANES-1:0][NUM_PORTS-1:0]                lane_thin;
-  port_mask_t [       MASK_LANES-1:0][NUM_PORTS-1:0]                lane_block;
-  logic       [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] slot_hold;
+  logic       [  MASK_LANES-1:0][ INFLIGHT_W-1:0]                lane_slot;
+  port_mask_t [  MASK_LANES-1:0][  NUM_PORTS-1:0]                lane_thin;
+  port_mask_t [  MASK_LANES-1:0][  NUM_PORTS-1:0]                lane_block;
+  logic       [MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] slot_hold;
 
   // Late fill request
-  port_mask_t                                                  late_in_free;
-  port_mask_t                                                  late_out_free;
+  port_mask_t                                                    late_in_free;
+  port_mask_t                                                    late_out_free;
 
   // Every even phase starts a matching number, with or without a snapshot, so
   // a skipped snapshot leaves its slot empty and the planes stay in step.
@@ -291,7 +291,7 @@ module mcq_match_engine
   mcq_match_state #(
       .MATCH_LATENCY(MATCH_LATENCY),
       .FIRST_OFFSET (OFFSET_GRANT - 1),
-      .MASK_LANES        (MASK_LANES)
+      .MASK_LANES   (MASK_LANES)
   ) u_state (
       .clk                 (clk),
       .rst_n               (rst_n),

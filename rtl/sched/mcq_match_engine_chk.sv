@@ -47,24 +47,24 @@ module mcq_match_engine_chk
     input issue_in_t  [NUM_PORTS-1:0] by_input,
 
     // Engine internals
-    input logic       [MATCH_LATENCY:1]               stage_valid,
-    input logic       [MATCH_LATENCY:1][NUMBER_W-1:0] stage_number,
-    input logic       [      BANKS-1:0]               accept_first,
-    input logic       [      BANKS-1:0]               accept_active,
+    input logic       [MATCH_LATENCY:1]                 stage_valid,
+    input logic       [MATCH_LATENCY:1][  NUMBER_W-1:0] stage_number,
+    input logic       [      BANKS-1:0]                 accept_first,
+    input logic       [      BANKS-1:0]                 accept_active,
     input logic       [      BANKS-1:0][INFLIGHT_W-2:0] accept_index,
-    input port_mask_t [      BANKS-1:0]               accept_in_set,
-    input port_t      [      BANKS-1:0][NUM_PORTS-1:0] accept_in_dest,
-    input port_mask_t [      BANKS-1:0]               accept_out_set,
-    input port_mask_t [      BANKS-1:0]               accept_out_matched,
-    input port_mask_t [      BANKS-1:0]               grant_ptr_write,
-    input port_mask_t [      BANKS-1:0]               accept_ptr_write,
-    input logic       [      BANKS-1:0]               complete_active,
+    input port_mask_t [      BANKS-1:0]                 accept_in_set,
+    input port_t      [      BANKS-1:0][ NUM_PORTS-1:0] accept_in_dest,
+    input port_mask_t [      BANKS-1:0]                 accept_out_set,
+    input port_mask_t [      BANKS-1:0]                 accept_out_matched,
+    input port_mask_t [      BANKS-1:0]                 grant_ptr_write,
+    input port_mask_t [      BANKS-1:0]                 accept_ptr_write,
+    input logic       [      BANKS-1:0]                 complete_active,
     input logic       [      BANKS-1:0][INFLIGHT_W-2:0] complete_index,
-    input port_mask_t [      BANKS-1:0]               complete_in_set,
-    input port_t      [      BANKS-1:0][NUM_PORTS-1:0] complete_in_dest,
-    input port_mask_t [      BANKS-1:0]               complete_out_set,
-    input port_mask_t [      BANKS-1:0]               complete_in_matched,
-    input port_mask_t [      BANKS-1:0]               complete_out_matched
+    input port_mask_t [      BANKS-1:0]                 complete_in_set,
+    input port_t      [      BANKS-1:0][ NUM_PORTS-1:0] complete_in_dest,
+    input port_mask_t [      BANKS-1:0]                 complete_out_set,
+    input port_mask_t [      BANKS-1:0]                 complete_in_matched,
+    input port_mask_t [      BANKS-1:0]                 complete_out_matched
 );
 
   localparam int unsigned MAX_STEPS = MATCH_LATENCY + 1;

@@ -11,7 +11,7 @@ module mcq_match_state
 #(
     parameter  int unsigned MATCH_LATENCY = 14,
     parameter  int unsigned FIRST_OFFSET  = 2,
-    parameter  int unsigned MASK_LANES         = 3,
+    parameter  int unsigned MASK_LANES    = 3,
     localparam int unsigned BANKS         = 2,
     localparam int unsigned INDEX_W       = INFLIGHT_W - 1
 ) (
@@ -81,28 +81,28 @@ module mcq_match_state
     // Live masks. Lane l serves the matching at offset FIRST_OFFSET + 2 l,
     // plus one in odd cycles, and gives its masked requests by output for the
     // next cycle.
-    input  logic                                    odd,
-    input  logic       [MASK_LANES-1:0][ INFLIGHT_W-1:0] lane_slot,
-    input  port_mask_t [MASK_LANES-1:0][  NUM_PORTS-1:0] lane_thin,
-    output port_mask_t [MASK_LANES-1:0][  NUM_PORTS-1:0] lane_block
+    input  logic                                        odd,
+    input  logic       [MASK_LANES-1:0][INFLIGHT_W-1:0] lane_slot,
+    input  port_mask_t [MASK_LANES-1:0][ NUM_PORTS-1:0] lane_thin,
+    output port_mask_t [MASK_LANES-1:0][ NUM_PORTS-1:0] lane_block
 );
 
   // Control state
-  port_mask_t [MAX_INFLIGHT-1:0]                uc_valid;
-  port_mask_t [MAX_INFLIGHT-1:0]                mc_busy;
-  port_mask_t [MAX_INFLIGHT-1:0]                mc_claim;
-  port_mask_t [MAX_INFLIGHT-1:0]                out_matched;
-  port_mask_t [MAX_INFLIGHT-1:0]                in_matched;
+  port_mask_t [MAX_INFLIGHT-1:0]                               uc_valid;
+  port_mask_t [MAX_INFLIGHT-1:0]                               mc_busy;
+  port_mask_t [MAX_INFLIGHT-1:0]                               mc_claim;
+  port_mask_t [MAX_INFLIGHT-1:0]                               out_matched;
+  port_mask_t [MAX_INFLIGHT-1:0]                               in_matched;
 
   // Match data, read only under the valid bits above
-  port_t      [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] uc_dest;
+  port_t      [MAX_INFLIGHT-1:0][NUM_PORTS-1:0]                uc_dest;
 
   // Issue records
-  port_mask_t [MAX_INFLIGHT-1:0]                issued_valid;
-  port_t      [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] issued_dest;
+  port_mask_t [MAX_INFLIGHT-1:0]                               issued_valid;
+  port_t      [MAX_INFLIGHT-1:0][NUM_PORTS-1:0]                issued_dest;
   logic       [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] issued;
-  port_t      [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] mc_src;
-  class_t     [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] mc_class;
+  port_t      [MAX_INFLIGHT-1:0][NUM_PORTS-1:0]                mc_src;
+  class_t     [MAX_INFLIGHT-1:0][NUM_PORTS-1:0]                mc_class;
 
   for (genvar k = 0; k < MAX_INFLIGHT; k++) begin : g_slot
     localparam int unsigned BANK = k % BANKS;
@@ -262,8 +262,8 @@ module mcq_match_state
     // and its issue record is current after that.
     always_comb begin
       for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
-        logic [INFLIGHT_W-1:0] distance;
-        int unsigned           offset;
+        logic        [INFLIGHT_W-1:0] distance;
+        int unsigned                  offset;
         distance      = lane_slot[l] - INFLIGHT_W'(k);
         offset        = FIRST_OFFSET + 2 * l + 32'(odd) + 2 * 32'(distance);
         use_hold[k]   = distance != '0 && offset <= MATCH_LATENCY;

@@ -8,9 +8,9 @@
 module mcq_match_store
   import mcq_pkg::*;
 #(
-    localparam int unsigned BANKS  = 2,
+    localparam int unsigned BANKS = 2,
     localparam int unsigned COPIES = 4,
-    parameter  int unsigned MASK_LANES  = 3
+    parameter int unsigned MASK_LANES = 3
 ) (
     input logic clk,
 
