@@ -20,5 +20,9 @@ $(foreach n,4 8 16 32,$(foreach l,50 80 90,$(eval $(call mcq_perf_test,perf_queu
 # Delivered throughput at load 0.95 over 200,000 slots
 $(foreach p,uniform diagonal hotspot,$(eval $(call mcq_perf_test,perf_tput_$(p),+seed=perf_tput_$(p) +pattern=$(p) +slots=200000 +watchdog=4000000)))
 
+# The same queue and throughput runs with the queue-proportional starter
+$(foreach l,50 80 90,$(eval $(call mcq_perf_test,perf_queue_n32_l0$(l)_qps,+seed=perf_queue_n32_l0$(l)_qps +ports=32 +load=0.$(l) +slots=50000 +zero_samples=4 +starter=qps)))
+$(foreach p,uniform diagonal hotspot,$(eval $(call mcq_perf_test,perf_tput_$(p)_qps,+seed=perf_tput_$(p)_qps +pattern=$(p) +slots=200000 +watchdog=4000000 +starter=qps)))
+
 # Zero-load latency of every one of the 1,024 pairs
 $(eval $(call mcq_perf_test,latency_all_pairs,+seed=latency_every_pair))

@@ -52,6 +52,12 @@ $(eval $(call mcq_top_test,review_one_cell_voq,top8,+seed=review_one_cell_voq))
 $(eval $(call mcq_top_test,review_deep_voq,top8,+seed=review_deep_voq))
 $(eval $(call mcq_top_test,review_drain_rule,top32,+seed=review_drain_rule))
 
+# Queue-proportional starter, and starter and budget changes under traffic
+$(eval $(call mcq_top_test,sched_mode_change8,top8,+seed=sched_mode_change8))
+$(eval $(call mcq_top_test,uniform_090_1c_qps,top8,+seed=uniform_090_1c_qps +load=0.9 +classes=1 +cycles=20000 +starter=qps))
+$(eval $(call mcq_top_test,review_one_cell_voq_qps,top8,+seed=review_one_cell_voq_qps +starter=qps))
+$(eval $(call mcq_top_test,review_three_single_cells_qps,top32,+seed=review_three_single_cells_qps +starter=qps))
+
 # Multicast is not built yet: unicast must stay intact beside it
 $(eval $(call mcq_top_test,multicast_accept,top8,+seed=multicast_accept))
 
@@ -61,3 +67,5 @@ $(eval $(call mcq_top_test,perf_queue_n32_l090_short,top32,+seed=perf_queue_n32_
 $(eval $(call mcq_top_test,perf_tput_uniform_short,top32,+seed=perf_tput_uniform +pattern=uniform +slots=2000))
 $(eval $(call mcq_top_test,perf_tput_diagonal_short,top32,+seed=perf_tput_diagonal +pattern=diagonal +slots=2000))
 $(eval $(call mcq_top_test,perf_tput_hotspot_short,top32,+seed=perf_tput_hotspot +pattern=hotspot +slots=2000))
+$(eval $(call mcq_top_test,perf_queue_n32_l090_short_qps,top32,+seed=perf_queue_n32_l090_qps +ports=32 +load=0.9 +slots=2000 +starter=qps))
+$(eval $(call mcq_top_test,perf_tput_uniform_short_qps,top32,+seed=perf_tput_uniform_qps +pattern=uniform +slots=2000 +starter=qps))

@@ -988,12 +988,14 @@ void test_multicast(Env& env, const TestArgs& args) {
 }  // namespace
 
 void test_resets(Env& env, const TestArgs& args);
+void test_sched_mode_change(Env& env, const TestArgs& args);
+std::function<void(Env&, const TestArgs&)> with_starter(std::function<void(Env&, const TestArgs&)> body);
 
 const TestEntry* find_test(const std::string& test) {
     static const std::vector<TestEntry> table = {
         {"model_selftest", false, nullptr},
         {"smoke", true, test_smoke},
-        {"uniform", true, test_uniform},
+        {"uniform", true, with_starter(test_uniform)},
         {"overload_all_to_one", true, test_overload},
         {"errors", true, test_errors},
         {"classes", true, test_classes},
@@ -1002,14 +1004,15 @@ const TestEntry* find_test(const std::string& test) {
         {"pacing", true, test_pacing},
         {"resets", true, test_resets},
         {"latency", true, test_latency},
-        {"review_three_single_cells", true, test_three_single_cells},
-        {"review_one_cell_voq", true, test_one_cell_voq},
+        {"review_three_single_cells", true, with_starter(test_three_single_cells)},
+        {"review_one_cell_voq", true, with_starter(test_one_cell_voq)},
         {"review_deep_voq", true, test_deep_voq},
         {"review_drain_rule", true, test_drain_rule},
         {"multicast_accept", true, test_multicast},
         {"sim_speed", true, test_sim_speed},
-        {"perf_queue", true, test_perf_queue},
-        {"perf_tput", true, test_perf_tput},
+        {"perf_queue", true, with_starter(test_perf_queue)},
+        {"perf_tput", true, with_starter(test_perf_tput)},
+        {"sched_mode_change", true, test_sched_mode_change},
     };
     const TestEntry* best = nullptr;
     size_t best_length = 0;

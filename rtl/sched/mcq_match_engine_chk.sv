@@ -49,6 +49,12 @@ module mcq_match_engine_chk
     // Engine internals
     input logic       [MATCH_LATENCY:1]                 stage_valid,
     input logic       [MATCH_LATENCY:1][  NUMBER_W-1:0] stage_number,
+    input logic                                         start_active,
+    input port_mask_t                                   start_in_set,
+    input port_t      [  NUM_PORTS-1:0]                 start_in_dest,
+    input port_mask_t                                   start_out_set,
+    input port_mask_t                                   start_in_matched,
+    input port_mask_t                                   start_out_matched,
     input logic       [      BANKS-1:0]                 accept_first,
     input logic       [      BANKS-1:0]                 accept_active,
     input logic       [      BANKS-1:0][INFLIGHT_W-2:0] accept_index,
@@ -69,6 +75,7 @@ module mcq_match_engine_chk
 
   localparam int unsigned MAX_STEPS = MATCH_LATENCY + 1;
   localparam int unsigned OFFSET_LOAD = OFFSET_GRANT + ITER_MAX;
+  localparam int unsigned OFFSET_START = OFFSET_GRANT - 1;
   localparam int unsigned SERIAL_W = 8;
 
   typedef logic [SERIAL_W-1:0] serial_t;
@@ -232,6 +239,11 @@ module mcq_match_engine_chk
 
   always_comb begin
     steps_unmasked = 1'b1;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      if (start_in_set[i] && blocked_before[due_slot[OFFSET_START]][i][start_in_dest[i]]) begin
+        steps_unmasked = 1'b0;
+      end
+    end
     for (int unsigned b = 0; b < BANKS; b++) begin
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         if (accept_active[b] && accept_in_set[b][i] &&
@@ -550,6 +562,32 @@ module mcq_match_engine_chk
         (complete_out_set[b] & complete_out_matched[b]) == '0)
     else $error("mcq_match_engine: bank %0d completion took a matched port", b);
   end
+
+  // The starter matches only free ports one to one, only in its stage, and
+  // only requests of the snapshot
+  logic start_requested;
+
+  always_comb begin
+    start_requested = 1'b1;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      if (start_in_set[i] && !shadow_req[due_slot[OFFSET_START]][i][start_in_dest[i]]) begin
+        start_requested = 1'b0;
+      end
+    end
+  end
+
+  start_one_to_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      start_in_set
+  ) == $countones(
+      start_out_set
+  ) && (start_in_set & start_in_matched) == '0 && (start_out_set & start_out_matched) == '0)
+  else $error("mcq_match_engine: the starter took a matched or shared port");
+
+  start_in_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (start_in_set != '0) |-> start_active && due[OFFSET_START] && start_requested)
+  else $error("mcq_match_engine: starter match outside its stage or its snapshot");
 
   // Every stage writes the state of its own slot, so two matchings in flight
   // must never share one

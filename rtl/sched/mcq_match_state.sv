@@ -41,6 +41,15 @@ module mcq_match_state
     input port_t      [ NUM_PORTS-1:0] late_out_src,
     input class_t     [ NUM_PORTS-1:0] late_out_class,
 
+    // Starter matches
+    input  logic                        start_write,
+    input  logic       [INFLIGHT_W-1:0] start_slot,
+    input  port_mask_t                  start_in_set,
+    input  port_t      [ NUM_PORTS-1:0] start_in_dest,
+    input  port_mask_t                  start_out_set,
+    output port_mask_t                  start_in_matched,
+    output port_mask_t                  start_out_matched,
+
     // Grant steps read the matched inputs and outputs
     input  logic       [BANKS-1:0][INDEX_W-1:0] grant_index,
     output port_mask_t [BANKS-1:0]              grant_in_matched,
@@ -79,9 +88,9 @@ module mcq_match_state
     output logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_firm,
 
     // Live masks. Lane l serves the matching at offset FIRST_OFFSET + 2 l,
-    // plus one in odd cycles, and gives its masked requests by output for the
+    // plus one when shifted, and gives its masked requests by output for the
     // next cycle.
-    input  logic                                        odd,
+    input  logic                                        shifted,
     input  logic       [MASK_LANES-1:0][INFLIGHT_W-1:0] lane_slot,
     input  port_mask_t [MASK_LANES-1:0][ NUM_PORTS-1:0] lane_thin,
     output port_mask_t [MASK_LANES-1:0][ NUM_PORTS-1:0] lane_block
@@ -112,6 +121,7 @@ module mcq_match_state
     logic       closed;
     logic       early_hit;
     logic       late_hit;
+    logic       start_hit;
     logic       accept_hit;
     logic       complete_hit;
     port_mask_t uc_set;
@@ -121,6 +131,7 @@ module mcq_match_state
     assign closed       = close && (close_slot == INFLIGHT_W'(k));
     assign early_hit    = early_write && (early_slot == INFLIGHT_W'(k));
     assign late_hit     = late_write && (late_slot == INFLIGHT_W'(k));
+    assign start_hit    = start_write && (start_slot == INFLIGHT_W'(k));
     assign accept_hit   = accept_write[BANK] && (accept_index[BANK] == INDEX);
     assign complete_hit = complete_write[BANK] && (complete_index[BANK] == INDEX);
 
@@ -128,7 +139,10 @@ module mcq_match_state
     always_comb begin
       uc_set  = '0;
       out_set = '0;
-      if (accept_hit) begin
+      if (start_hit) begin
+        uc_set  = start_in_set;
+        out_set = start_out_set;
+      end else if (accept_hit) begin
         uc_set  = accept_in_set[BANK];
         out_set = accept_out_set[BANK];
       end else if (complete_hit) begin
@@ -173,7 +187,9 @@ module mcq_match_state
 
     always_ff @(posedge clk) begin
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-        if (accept_hit && accept_in_set[BANK][i]) begin
+        if (start_hit && start_in_set[i]) begin
+          uc_dest[k][i] <= start_in_dest[i];
+        end else if (accept_hit && accept_in_set[BANK][i]) begin
           uc_dest[k][i] <= accept_in_dest[BANK][i];
         end else if (complete_hit && complete_in_set[BANK][i]) begin
           uc_dest[k][i] <= complete_in_dest[BANK][i];
@@ -265,7 +281,7 @@ module mcq_match_state
         logic        [INFLIGHT_W-1:0] distance;
         int unsigned                  offset;
         distance      = lane_slot[l] - INFLIGHT_W'(k);
-        offset        = FIRST_OFFSET + 2 * l + 32'(odd) + 2 * 32'(distance);
+        offset        = FIRST_OFFSET + 2 * l + 32'(shifted) + 2 * 32'(distance);
         use_hold[k]   = distance != '0 && offset <= MATCH_LATENCY;
         use_issued[k] = distance != '0 && offset > MATCH_LATENCY;
       end
@@ -293,11 +309,14 @@ module mcq_match_state
     end
   end
 
+  assign start_in_matched = in_matched[start_slot];
+  assign start_out_matched = out_matched[start_slot];
+
   assign issue_uc_valid = uc_valid[issue_slot];
-  assign issue_uc_dest  = uc_dest[issue_slot];
-  assign issue_mc_busy  = mc_busy[issue_slot];
+  assign issue_uc_dest = uc_dest[issue_slot];
+  assign issue_mc_busy = mc_busy[issue_slot];
   assign issue_mc_claim = mc_claim[issue_slot];
-  assign issue_mc_src   = mc_src[issue_slot];
+  assign issue_mc_src = mc_src[issue_slot];
   assign issue_mc_class = mc_class[issue_slot];
 
 endmodule

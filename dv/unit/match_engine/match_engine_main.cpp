@@ -151,7 +151,7 @@ struct Options {
 struct StepStats {
     long matchings = 0;
     long requests = 0;
-    std::vector<long> by_step = std::vector<long>(match::kStepCompletion + 1, 0);
+    std::vector<long> by_step = std::vector<long>(match::kStepStarter + 1, 0);
     long pairs() const {
         long t = 0;
         for (long v : by_step) t += v;
@@ -215,6 +215,7 @@ private:
     bool junk_on_ = false;
     double bubble_ = 0.0;
     int fixed_budget_ = -1;
+    int fixed_qps_ = 0;  // starter mode of every snapshot, or -1 for random
     int same_input_ = -1;
     int same_output_ = -1;
     int same_variant_ = 0;
@@ -247,6 +248,7 @@ private:
     void reset(int cycles);
     void check_assertions();
     void tick(bool take, const Snapshot& snap, int budget_raw);
+    bool snapshot_qps();
     Snapshot make_snapshot();
     Claims make_early();
     Claims make_late(const Matching& m);
@@ -336,6 +338,12 @@ Snapshot Bench::make_snapshot() {
             break;
         default:
             break;
+    }
+
+    // Counts: mostly single cells, sometimes deep
+    const int deep = rng_.below(3);
+    for (int x = 0; x < n_ * n_; x++) {
+        s.cnt[x] = static_cast<uint8_t>(deep == 0 ? 1 : rng_.range(deep == 1 ? 1 : 0, 15));
     }
 
     // Clear marks: all, none or a random part of the requests
@@ -639,8 +647,9 @@ void Bench::check_rules(const Matching& m, const Issue& got) {
     }
 
     // Iteration 1 always takes a clear request whose level beats every other
-    // request in its row and column that early allocation left open
-    for (int i = 0; i < n_; i++) {
+    // request in its row and column that early allocation left open, unless
+    // the starter ran first
+    for (int i = 0; i < n_ && !m.qps; i++) {
         if (early_busy[i] >= 0) continue;
         for (int j = 0; j < n_; j++) {
             if (!s.r(i, j) || !s.clear(i, j) || m.early.out_src[j] >= 0) continue;
@@ -769,6 +778,8 @@ void Bench::tick(bool take, const Snapshot& snap, int budget_raw) {
     fill(top_->req_class, n_ * n_ * 3, nullptr);
     fill(top_->req_level, n_ * n_ * 3, nullptr);
     fill(top_->req_clear, n_ * n_, nullptr);
+    fill(top_->req_count, n_ * n_ * 4, nullptr);
+    const bool qps = take && snapshot_qps();
     if (take) {
         top_->snap_valid = 1;
         for (int x = 0; x < n_ * n_; x++) {
@@ -776,6 +787,7 @@ void Bench::tick(bool take, const Snapshot& snap, int budget_raw) {
             set_bits(top_->req_class, x * 3, 3, snap.cls[x]);
             set_bits(top_->req_level, x * 3, 3, snap.lvl[x]);
             set_bits(top_->req_clear, x, 1, snap.clr[x]);
+            set_bits(top_->req_count, x * 4, 4, snap.cnt[x]);
         }
         top_->iter_budget = static_cast<uint8_t>(budget_raw);
     } else {
@@ -784,10 +796,11 @@ void Bench::tick(bool take, const Snapshot& snap, int budget_raw) {
             fill(top_->req, n_ * n_, junk_word);
             fill(top_->req_level, n_ * n_ * 3, junk_word);
             fill(top_->req_clear, n_ * n_, junk_word);
+            fill(top_->req_count, n_ * n_ * 4, junk_word);
         }
         top_->iter_budget = static_cast<uint8_t>(junk_.below(8));
     }
-    top_->starter_qps = static_cast<uint8_t>(junk_.below(2));
+    top_->starter_qps = static_cast<uint8_t>(take ? qps : junk_.below(2));
 
     // Multicast replies for this cycle
     Claims early(n_);
@@ -820,7 +833,7 @@ void Bench::tick(bool take, const Snapshot& snap, int budget_raw) {
     compare_mcast();
     compare_issue();
 
-    model_->step(cycle_, even, take, snap, budget_raw, early, late);
+    model_->step(cycle_, even, take, snap, budget_raw, qps, early, late);
     // The bench fed the model something inconsistent, so nothing after this
     // can be trusted: report it and end the run
     if (!model_->model_error().empty()) {
@@ -835,6 +848,8 @@ void Bench::tick(bool take, const Snapshot& snap, int budget_raw) {
     cycle_++;
     total_cycles_++;
 }
+
+bool Bench::snapshot_qps() { return fixed_qps_ < 0 ? rng_.chance(0.5) : fixed_qps_ != 0; }
 
 void Bench::check_assertions() {
     if (context_->gotError()) {
@@ -867,6 +882,7 @@ Snapshot Bench::agg_snapshot() const {
                     s.cls[x] = static_cast<uint8_t>(c);
                     s.lvl[x] = static_cast<uint8_t>(c);
                     s.clr[x] = count > all;
+                    s.cnt[x] = static_cast<uint8_t>(std::min(count, 15));
                     break;
                 }
             }
@@ -954,8 +970,9 @@ void Bench::run_three_single(int trials) {
     }
     watch_input_ = -1;
     const int trials_one = (trials + match::kIterMax - 1) / match::kIterMax;
-    std::printf("three single cells: first to last issue (one per matching is 4 cycles) %.2f on average and %ld at worst over %d trials "
+    std::printf("three single cells, %s starter: first to last issue (one per matching is 4 cycles) %.2f on average and %ld at worst over %d trials "
                 "with budgets 2 to %d, %.2f and %ld over %d trials with budget 1\n",
+                fixed_qps_ ? "queue-proportional" : "round-robin",
                 static_cast<double>(total) / (trials - trials_one), worst, trials - trials_one, match::kIterMax,
                 static_cast<double>(total_one) / trials_one, worst_one, trials_one);
 }
@@ -1040,7 +1057,8 @@ void Bench::report() const {
         for (int k = 1; k <= match::kIterMax; k++) {
             std::printf(" iteration %d %.1f%%", k, pairs ? 100.0 * st.by_step[k] / pairs : 0.0);
         }
-        std::printf(" completion %.1f%%\n", pairs ? 100.0 * st.by_step[match::kStepCompletion] / pairs : 0.0);
+        std::printf(" completion %.1f%% starter %.1f%%\n", pairs ? 100.0 * st.by_step[match::kStepCompletion] / pairs : 0.0,
+                    pairs ? 100.0 * st.by_step[match::kStepStarter] / pairs : 0.0);
     }
     std::printf("%ld cycles, %ld snapshots, %ld matchings issued, %ld dominant requests checked", total_cycles_,
                 taken_, issued_, dominant_checked_);
@@ -1059,11 +1077,16 @@ int Bench::run() {
     std::printf("%s: %d ports, seed %s\n", name.c_str(), n_, opt_.seed.c_str());
 
     if (opt_.test == "random") {
-        for (int b = 1; b <= match::kIterMax; b++) {
-            fixed_budget_ = b;
-            run_stream(opt_.matchings);
+        for (int qps = 0; qps < 2; qps++) {
+            fixed_qps_ = qps;
+            for (int b = 1; b <= match::kIterMax; b++) {
+                fixed_budget_ = b;
+                run_stream(opt_.matchings / 2);
+            }
         }
-        // Budgets outside 1..ITER_MAX, changing every snapshot, with bubbles
+        // Budgets outside 1..ITER_MAX and starter modes, changing every
+        // snapshot, with bubbles
+        fixed_qps_ = -1;
         fixed_budget_ = -1;
         bubble_ = 0.1;
         junk_on_ = true;
@@ -1083,9 +1106,11 @@ int Bench::run() {
         junk_on_ = true;
         bubble_ = 0.05;
         fixed_budget_ = -1;
+        fixed_qps_ = -1;
         run_stream(opt_.matchings);
     } else if (opt_.test == "reset") {
         fixed_budget_ = -1;
+        fixed_qps_ = -1;
         junk_on_ = true;
         reset_countdown_ = rng_.range(30, 300);
         run_stream(opt_.matchings);
@@ -1096,13 +1121,16 @@ int Bench::run() {
         cells_.assign(n_ * n_ * 8, 0);
         next_snap_ = Snapshot(n_);
         const double loads[] = {0.1, 0.5, 0.9, 1.0};
-        for (int c : {1, 8}) {
-            classes_ = c;
-            for (double load : loads) {
-                arrival_ = load;
-                for (int b = 0; b <= match::kIterMax; b++) {
-                    fixed_budget_ = b == 0 ? -1 : b;
-                    run_stream(opt_.matchings / 40);
+        for (int qps = -1; qps < 2; qps++) {
+            fixed_qps_ = qps;
+            for (int c : {1, 8}) {
+                classes_ = c;
+                for (double load : loads) {
+                    arrival_ = load;
+                    for (int b = 0; b <= match::kIterMax; b++) {
+                        fixed_budget_ = b == 0 ? -1 : b;
+                        run_stream(opt_.matchings / 120);
+                    }
                 }
             }
         }
@@ -1114,8 +1142,11 @@ int Bench::run() {
         cells_.assign(n_ * n_ * 8, 0);
         next_snap_ = Snapshot(n_);
         classes_ = 8;
-        run_three_single(static_cast<int>(std::max(8L, opt_.matchings / 50)));
-        run_one_cell(static_cast<int>(std::max(4L, opt_.matchings / 200)));
+        for (int qps = 0; qps < 2; qps++) {
+            fixed_qps_ = qps;
+            run_three_single(static_cast<int>(std::max(8L, opt_.matchings / 100)));
+            run_one_cell(static_cast<int>(std::max(4L, opt_.matchings / 400)));
+        }
     } else {
         std::printf("FAIL %s: unknown test\n", name.c_str());
         return 1;

@@ -42,10 +42,24 @@ Matching::Matching(int ports, long num, long cycle, int bud, const Snapshot& s)
 
 EngineModel::EngineModel(int ports) : n_(ports), steps_per_block_(ports / kBlocks) { reset(); }
 
+static uint32_t lfsr_advance(uint32_t x) {
+    for (int s = 0; s < kDrawBits; s++) {
+        const uint32_t feedback = ((x >> 15) ^ (x >> 13) ^ (x >> 12) ^ (x >> 10)) & 1u;
+        x = ((x << 1) | feedback) & 0xFFFFu;
+    }
+    return x;
+}
+
 void EngineModel::reset() {
     number_ = 0;
     grant_ptr_.assign(n_, 0);
     accept_ptr_.assign(n_, 0);
+    start_ptr_.assign(n_, 0);
+    lfsr_.assign(n_, 0);
+    for (int i = 0; i < n_; i++) {
+        uint32_t seed = (0xACE1u ^ (static_cast<uint32_t>(i) * 0x3B5u)) & 0xFFFFu;
+        lfsr_[i] = seed == 0 ? 1u : seed;
+    }
     for (auto& s : slots_) s.reset();
     for (auto& r : issued_) r = Record{};
 }
@@ -203,6 +217,55 @@ void EngineModel::complete_block(Matching& m, int block) const {
     }
 }
 
+// The first output whose running sum of counts exceeds draw * total / 256
+int EngineModel::proposal(const Matching& m, int i) const {
+    int total = 0;
+    for (int j = 0; j < n_; j++) total += m.snap.r(i, j) ? m.snap.count(i, j) : 0;
+    const int target = (m.draw[i] * total) >> kDrawBits;
+    int sum = 0;
+    for (int j = 0; j < n_; j++) {
+        sum += m.snap.r(i, j) ? m.snap.count(i, j) : 0;
+        if (sum > target) return j;
+    }
+    return -1;
+}
+
+// Each output accepts the open proposal with the largest count, ties by its
+// own pointer
+void EngineModel::start(Matching& m, std::vector<int>& start_next) const {
+    std::vector<int> wanted(n_, -1);
+    for (int i = 0; i < n_; i++) wanted[i] = proposal(m, i);
+    std::vector<std::pair<int, int>> taken;
+    for (int j = 0; j < n_; j++) {
+        if (!m.out_free(j)) continue;
+        std::vector<int> level(n_, -1);
+        for (int i = 0; i < n_; i++) {
+            if (wanted[i] == j && m.in_free(i) && !m.blocked[i * n_ + j]) {
+                if (!m.snap.r(i, j) && error_.empty()) {
+                    error_ = "starter proposal outside the snapshot";
+                }
+                level[i] = m.snap.count(i, j);
+            }
+        }
+        int best = -1;
+        for (int x : level) best = std::max(best, x);
+        if (best < 0) continue;
+        for (int k = 0; k < n_; k++) {
+            const int i = (start_ptr_[j] + k) % n_;
+            if (level[i] == best) {
+                taken.push_back({i, j});
+                start_next[j] = (i + 1) % n_;
+                break;
+            }
+        }
+    }
+    for (auto& t : taken) {
+        m.in_uc[t.first] = t.second;
+        m.out_uc[t.second] = t.first;
+        m.step[t.first] = kStepStarter;
+    }
+}
+
 void EngineModel::apply_claims(Matching& m, const Claims& claims, bool late) {
     for (int i = 0; i < n_; i++) {
         const int cls = claims.in_class[i];
@@ -223,10 +286,11 @@ void EngineModel::apply_claims(Matching& m, const Claims& claims, bool late) {
     (late ? m.late : m.early) = claims;
 }
 
-void EngineModel::step(long cycle, bool even_phase, bool take, const Snapshot& snap, int budget_raw,
+void EngineModel::step(long cycle, bool even_phase, bool take, const Snapshot& snap, int budget_raw, bool qps,
                        const Claims& early, const Claims& late) {
     std::vector<int> grant_next = grant_ptr_;
     std::vector<int> accept_next = accept_ptr_;
+    std::vector<int> start_next = start_ptr_;
 
     // Masks for the next cycle from the state at the start of this one
     for (auto& slot : slots_) {
@@ -239,6 +303,7 @@ void EngineModel::step(long cycle, bool even_phase, bool take, const Snapshot& s
         const int offset = static_cast<int>(cycle - m.start);
 
         if (offset == kOffsetEarly) apply_claims(m, early, false);
+        if (offset == kOffsetStart && m.qps) start(m, start_next);
 
         // Grant k + 1 and accept k read the same registered state
         const int grant_iteration = offset - kOffsetGrant + 1;
@@ -294,11 +359,18 @@ void EngineModel::step(long cycle, bool even_phase, bool take, const Snapshot& s
 
     grant_ptr_ = grant_next;
     accept_ptr_ = accept_next;
+    start_ptr_ = start_next;
 
     if (take) {
         const int s = static_cast<int>(number_ % kSlots);
         if (slots_[s] && error_.empty()) error_ = "slot " + std::to_string(s) + " reused while in flight";
         slots_[s] = std::make_unique<Matching>(n_, number_, cycle, clamp_budget(budget_raw), snap);
+        slots_[s]->qps = qps;
+        slots_[s]->draw.resize(n_);
+        for (int i = 0; i < n_; i++) {
+            slots_[s]->draw[i] = static_cast<int>(lfsr_[i] & ((1u << kDrawBits) - 1));
+            lfsr_[i] = lfsr_advance(lfsr_[i]);
+        }
     }
     if (even_phase) number_++;
 }

@@ -13,6 +13,7 @@ namespace match {
 constexpr int kSlots = 8;
 constexpr int kIterMax = 4;
 constexpr int kOffsetEarly = 1;
+constexpr int kOffsetStart = 2;
 constexpr int kOffsetGrant = 3;
 constexpr int kOffsetComplete = kOffsetGrant + kIterMax + 1;
 constexpr int kBlocks = 4;
@@ -24,6 +25,10 @@ constexpr int kIssuePhaseB = 0;
 // Step that matched an input: iterations 1..kIterMax, then the completion pass
 constexpr int kStepNone = 0;
 constexpr int kStepCompletion = kIterMax + 1;
+constexpr int kStepStarter = kIterMax + 2;
+
+// Queue-proportional starter: 8-bit draws from a 16-bit LFSR per input
+constexpr int kDrawBits = 8;
 
 struct Snapshot {
     int n = 0;
@@ -31,9 +36,11 @@ struct Snapshot {
     std::vector<uint8_t> cls;
     std::vector<uint8_t> lvl;
     std::vector<uint8_t> clr;  // request clear of every older hold
+    std::vector<uint8_t> cnt;  // count of the requested class, 0 to 15
 
     explicit Snapshot(int ports = 0)
-        : n(ports), req(ports * ports), cls(ports * ports), lvl(ports * ports), clr(ports * ports) {}
+        : n(ports), req(ports * ports), cls(ports * ports), lvl(ports * ports), clr(ports * ports), cnt(ports * ports) {}
+    int count(int i, int j) const { return cnt[i * n + j]; }
     bool r(int i, int j) const { return req[i * n + j] != 0; }
     bool clear(int i, int j) const { return clr[i * n + j] != 0; }
     int c(int i, int j) const { return cls[i * n + j]; }
@@ -72,6 +79,8 @@ struct Matching {
     long start = 0;
     int slot = 0;
     int budget = 1;
+    bool qps = false;
+    std::vector<int> draw;  // starter draw per input
     Snapshot snap;
     Claims early;
     Claims late;
@@ -115,8 +124,11 @@ public:
 
     // Advance over the clock edge at the end of cycle. early and late are the
     // multicast scheduler's replies in this cycle (empty when none).
-    void step(long cycle, bool even_phase, bool take, const Snapshot& snap, int budget_raw,
+    void step(long cycle, bool even_phase, bool take, const Snapshot& snap, int budget_raw, bool qps,
               const Claims& early, const Claims& late);
+
+    // Output the starter proposed input i to in matching m, or -1
+    int proposal(const Matching& m, int i) const;
 
     // Set when the model found its own input inconsistent
     const std::string& model_error() const { return error_; }
@@ -129,8 +141,10 @@ private:
     long number_ = 0;
     std::vector<int> grant_ptr_;
     std::vector<int> accept_ptr_;
+    std::vector<int> start_ptr_;
+    std::vector<uint32_t> lfsr_;
     std::array<std::unique_ptr<Matching>, kSlots> slots_;
-    std::string error_;
+    mutable std::string error_;
 
     // Unicast matches of issued matchings, kept by matching number
     struct Record {
@@ -146,6 +160,7 @@ private:
     std::vector<int> grant_step(const Matching& m, int iteration) const;
     std::vector<int> accept_step(const Matching& m, int iteration);
     void complete_block(Matching& m, int block) const;
+    void start(Matching& m, std::vector<int>& start_next) const;
     void apply_claims(Matching& m, const Claims& claims, bool late);
 };
 

@@ -11,15 +11,16 @@ module mcq_match_engine_tb
     input logic              starter_qps,
 
     // Snapshot and holds
-    input  logic                                                    snap_valid,
-    input  logic   [   NUM_PORTS-1:0][NUM_PORTS-1:0]                req,
-    input  class_t [   NUM_PORTS-1:0][NUM_PORTS-1:0]                req_class,
-    input  level_t [   NUM_PORTS-1:0][NUM_PORTS-1:0]                req_level,
-    input  logic   [   NUM_PORTS-1:0][NUM_PORTS-1:0]                req_clear,
-    output logic   [MAX_INFLIGHT-1:0]                               hold_valid,
-    output logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold,
-    output logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_firm,
-    output class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_class,
+    input  logic                                                          snap_valid,
+    input  logic         [   NUM_PORTS-1:0][NUM_PORTS-1:0]                req,
+    input  class_t       [   NUM_PORTS-1:0][NUM_PORTS-1:0]                req_class,
+    input  level_t       [   NUM_PORTS-1:0][NUM_PORTS-1:0]                req_level,
+    input  logic         [   NUM_PORTS-1:0][NUM_PORTS-1:0]                req_clear,
+    input  sched_count_t [   NUM_PORTS-1:0][NUM_PORTS-1:0]                req_count,
+    output logic         [MAX_INFLIGHT-1:0]                               hold_valid,
+    output logic         [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold,
+    output logic         [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_firm,
+    output class_t       [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_class,
 
     // Multicast scheduler side
     output logic                        early_valid,
@@ -72,7 +73,7 @@ module mcq_match_engine_tb
   assign snapshot.req          = req;
   assign snapshot.req_class    = req_class;
   assign snapshot.req_level    = req_level;
-  assign snapshot.req_count    = '0;
+  assign snapshot.req_count    = req_count;
   assign snapshot.req_clear    = req_clear;
   assign hold_valid            = snapshot.hold_valid;
   assign hold                  = snapshot.hold;
