@@ -26,9 +26,13 @@ that the covering test is not in place yet.
      - A starter proposal that is not a request of the snapshot is dropped,
        and a kept one takes the snapshot's class. Validity requires every
        matched pair to be a snapshot request.
-     - Not in place: the queue-proportional starter is not built yet. The
-       engine checker already asserts that every matched pair is a request
-       of its snapshot that was open when taken.
+     - Unit tests ``match_engine_*`` run both starter modes against the
+       cycle model, and the engine checker asserts that every starter pair
+       is a request of its snapshot, unmasked when taken. Top tests
+       ``review_one_cell_voq_qps`` and ``review_three_single_cells_qps``
+       (single-cell VOQs, each requested by several matchings in flight),
+       ``sched_mode_change8`` (starter and budget changed under traffic).
+       A full output queue is not combined with the starter in a test.
    * - 2
      - Every request reserved its pair for the whole 16-cycle flight, so an
        input with single cells for three outputs sent one cell per eight

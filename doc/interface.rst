@@ -424,10 +424,20 @@ two cycles, with an ``ITER_BUDGET`` of two or more (make target
 With a budget of one the second cell is taken in the completion pass, and up
 to two matchings can pass before the third is taken.
 
-``ITER_BUDGET`` is read at each snapshot and kept by that matching for its
-whole flight. A write therefore takes effect at the first snapshot after the
-four cycles in which the units see the new value, and matchings already in
-flight finish with the budget they started with.
+With ``SCHED_CTRL.STARTER`` set, each matching first runs a
+queue-proportional starter. Every input not taken by multicast proposes one
+of its requested outputs, drawn with a probability proportional to the
+pair's count of cells in the requested class (the schedulable count, which
+saturates at 15). Each output accepts the proposal with the largest count,
+and equal counts take turns. A proposal is always a request of the snapshot
+and takes the snapshot's class, and one that the rule above masks is
+dropped. The iterations and the completion pass then continue from the
+starter's pairs, so the matching is still maximal.
+
+``STARTER`` and ``ITER_BUDGET`` are read at each snapshot and kept by that
+matching for its whole flight. A write therefore takes effect at the first
+snapshot after the four cycles in which the units see the new value, and
+matchings already in flight finish with the settings they started with.
 
 Latency and targets
 -------------------

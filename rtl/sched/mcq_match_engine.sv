@@ -147,6 +147,7 @@ module mcq_match_engine
   port_mask_t                                                      start_in_set;
   port_t        [   NUM_PORTS-1:0]                                 start_in_dest;
   port_mask_t                                                      start_out_set;
+  port_mask_t   [   NUM_PORTS-1:0]                                 start_pick;
   port_t        [   NUM_PORTS-1:0]                                 start_out_src;
   port_mask_t                                                      start_in_matched;
   port_mask_t                                                      start_out_matched;
@@ -523,6 +524,7 @@ module mcq_match_engine
         .grant(pick)
     );
 
+    assign start_pick[j]    = pick;
     assign start_out_set[j] = pick != '0;
 
     always_comb begin
@@ -535,14 +537,18 @@ module mcq_match_engine
 
   // An input proposes to one output, so at most one accepts it
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_start_input
+    port_mask_t accepted;
+
+    for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
+      assign accepted[j] = start_pick[j][i];
+    end
+
+    assign start_in_set[i] = accepted != '0;
+
     always_comb begin
-      start_in_set[i]  = 1'b0;
       start_in_dest[i] = '0;
       for (int unsigned j = 0; j < NUM_PORTS; j++) begin
-        if (start_out_set[j] && start_out_src[j] == port_t'(i)) begin
-          start_in_set[i]  = 1'b1;
-          start_in_dest[i] = port_t'(j);
-        end
+        start_in_dest[i] = start_in_dest[i] | ({PORT_W{start_proposal[i][j]}} & port_t'(j));
       end
     end
   end

@@ -267,7 +267,10 @@ module mcq_match_state
   // lowers the count on the edge that moves the pair from its hold to its
   // issue record, and a younger matching counts this one as older. The
   // request was made with the count above every matched hold, so with no
-  // older hold or issue left on the pair a cell remains for it.
+  // older hold or issue left on the pair a cell remains for it. Any older
+  // hold masks the pair, without counting the holds against the count, which
+  // is exact for a queue of one cell and only slows a short queue that
+  // several older matchings hold.
   for (genvar l = 0; l < MASK_LANES; l++) begin : g_lane
     logic       [MAX_INFLIGHT-1:0] use_hold;
     logic       [MAX_INFLIGHT-1:0] use_issued;

@@ -6,6 +6,7 @@
 // request aggregation does, and take a cell off at every issue, so a cell
 // matched twice shows as a count below zero.
 #include <algorithm>
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -234,6 +235,11 @@ private:
     int classes_ = 8;
     long cells_issued_ = 0;
     long cells_arrived_ = 0;
+
+    // Starter draws by the count of the drawn pair: expected from the counts
+    // of the snapshot, and as the model draws them
+    std::vector<double> draw_expected_ = std::vector<double>(16, 0.0);
+    std::vector<long> draw_seen_ = std::vector<long>(16, 0);
 
     // Directed single cells of one input
     int watch_input_ = -1;
@@ -756,6 +762,27 @@ void Bench::compare_issue() {
         }
     }
 
+    // Starter draws against the share each pair's count should give it
+    if (m->qps) {
+        for (int i = 0; i < n_; i++) {
+            int total = 0;
+            for (int j = 0; j < n_; j++) total += m->snap.r(i, j) ? m->snap.count(i, j) : 0;
+            const int drawn = model_->proposal(*m, i);
+            if (total == 0) {
+                if (drawn >= 0) error("starter drew for an input without requests");
+                continue;
+            }
+            if (drawn < 0 || !m->snap.r(i, drawn)) {
+                error("starter drew no request for input " + std::to_string(i));
+                continue;
+            }
+            draw_seen_[m->snap.count(i, drawn)]++;
+            for (int j = 0; j < n_; j++) {
+                if (m->snap.r(i, j)) draw_expected_[m->snap.count(i, j)] += static_cast<double>(m->snap.count(i, j)) / total;
+            }
+        }
+    }
+
     // Where the pairs came from
     StepStats& st = stats_[m->budget];
     st.matchings++;
@@ -1040,6 +1067,15 @@ void Bench::run_stream(long matchings) {
 }
 
 void Bench::report() const {
+    bool any_draw = false;
+    for (int w = 1; w < 16; w++) any_draw = any_draw || draw_seen_[w] > 0;
+    if (any_draw) {
+        std::printf("starter draws by count, seen/expected:");
+        for (int w = 1; w < 16; w++) {
+            if (draw_expected_[w] > 0) std::printf(" %d: %ld/%.0f", w, draw_seen_[w], draw_expected_[w]);
+        }
+        std::printf("\n");
+    }
     std::printf("patterns:");
     for (int p = 0; p < static_cast<int>(Pattern::Count); p++) {
         std::printf(" %s %ld", pattern_name(static_cast<Pattern>(p)), pattern_count_[p]);
@@ -1158,6 +1194,13 @@ int Bench::run() {
     if (issued_ == 0) error("no matching issued");
     if (opt_.test == "same_voq" && same_checked_ == 0) error("directed VOQ never checked");
     if (dominant_checked_ == 0 && opt_.test != "single") error("no dominant request seen");
+    // Draws in proportion to the counts: within 10% wherever 500 are expected
+    for (int w = 1; w < 16; w++) {
+        if (draw_expected_[w] >= 500 && std::abs(draw_seen_[w] - draw_expected_[w]) > 0.1 * draw_expected_[w]) {
+            error("starter drew pairs of count " + std::to_string(w) + " " + std::to_string(draw_seen_[w]) +
+                  " times, expected about " + std::to_string(static_cast<long>(draw_expected_[w])));
+        }
+    }
     if (opt_.test == "reset" && (resets_ < 3 || taken_after_reset_ < 3)) error("too few resets in mid-traffic");
     if (errors_ > 0) {
         std::printf("FAIL %s: %ld errors\n", name.c_str(), errors_);
