@@ -291,9 +291,9 @@ module mcq_match_state
     end
 
     // Pairs an older matching can take, by output
-    always_comb begin
-      for (int unsigned j = 0; j < NUM_PORTS; j++) begin
-        for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+    for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
+      for (genvar i = 0; i < NUM_PORTS; i++) begin : g_input
+        always_comb begin
           touched[j][i] = 1'b0;
           for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
             touched[j][i] = touched[j][i] | (use_hold[k] & hold[k][i][j]) |
