@@ -419,10 +419,11 @@ the count in the same cycle as it ends its hold.
 Two consequences can be seen at the ports. A queue holding one cell is taken
 by exactly one matching. An input holding single cells for three outputs, and
 nothing else competing, sends them in three consecutive matchings, one every
-two cycles, with an ``ITER_BUDGET`` of two or more (make target
-``test-review_three_single_cells``, which runs at the reset budget of four).
-With a budget of one the second cell is taken in the completion pass, and up
-to two matchings can pass before the third is taken.
+two cycles, with an ``ITER_BUDGET`` of two or more (unit targets
+``test-match_engine_single_p4`` and ``_p8`` measure it at every budget, and
+the top-level test ``review_three_single_cells`` at the reset budget of four).
+With a budget of one in round-robin mode the second cell is taken in the
+completion pass, and up to two matchings can pass before the third is taken.
 
 With ``SCHED_CTRL.STARTER`` set, each matching first runs a
 queue-proportional starter. Every input not taken by multicast proposes one
