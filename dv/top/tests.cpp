@@ -997,12 +997,14 @@ void test_admission_threshold(Env& env, const TestArgs& args);
 void test_lossless_hotspot_stall(Env& env, const TestArgs& args);
 void test_port_up_link_delay(Env& env, const TestArgs& args);
 void test_ecc(Env& env, const TestArgs& args);
+void test_sched_mode_change(Env& env, const TestArgs& args);
+std::function<void(Env&, const TestArgs&)> with_starter(std::function<void(Env&, const TestArgs&)> body);
 
 const TestEntry* find_test(const std::string& test) {
     static const std::vector<TestEntry> table = {
         {"model_selftest", false, nullptr},
         {"smoke", true, test_smoke},
-        {"uniform", true, test_uniform},
+        {"uniform", true, with_starter(test_uniform)},
         {"overload_all_to_one", true, test_overload},
         {"errors", true, test_errors},
         {"classes", true, test_classes},
@@ -1011,14 +1013,12 @@ const TestEntry* find_test(const std::string& test) {
         {"pacing", true, test_pacing},
         {"resets", true, test_resets},
         {"latency", true, test_latency},
-        {"review_three_single_cells", true, test_three_single_cells},
-        {"review_one_cell_voq", true, test_one_cell_voq},
+        {"review_three_single_cells", true, with_starter(test_three_single_cells)},
+        {"review_one_cell_voq", true, with_starter(test_one_cell_voq)},
         {"review_deep_voq", true, test_deep_voq},
         {"review_drain_rule", true, test_drain_rule},
         {"multicast_accept", true, test_multicast},
         {"sim_speed", true, test_sim_speed},
-        {"perf_queue", true, test_perf_queue},
-        {"perf_tput", true, test_perf_tput},
         {"port_disable_full", true, test_port_disable_full},
         {"port_disable_several", true, test_port_disable_several},
         {"port_disable_oq", true, test_port_disable_oq},
@@ -1028,6 +1028,9 @@ const TestEntry* find_test(const std::string& test) {
         {"lossless_hotspot_stall", true, test_lossless_hotspot_stall},
         {"port_up_link_delay", true, test_port_up_link_delay},
         {"ecc", true, test_ecc},
+        {"perf_queue", true, with_starter(test_perf_queue)},
+        {"perf_tput", true, with_starter(test_perf_tput)},
+        {"sched_mode_change", true, test_sched_mode_change},
     };
     const TestEntry* best = nullptr;
     size_t best_length = 0;

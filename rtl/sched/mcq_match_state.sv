@@ -3,11 +3,17 @@
 // aggregation reads. Every stage reads and writes its own slot in place, so a
 // hold always follows the registered state of its matching. Slot k belongs to
 // bank k mod 2, and only that bank's accept and completion steps write it.
+// The unicast matches of each issued matching are kept by slot until the
+// matching eight numbers later issues, and from the holds and those records
+// we build the live masks of the matchings about to grant or load.
 module mcq_match_state
   import mcq_pkg::*;
 #(
-    localparam int unsigned BANKS   = 2,
-    localparam int unsigned INDEX_W = INFLIGHT_W - 1
+    parameter  int unsigned MATCH_LATENCY = 14,
+    parameter  int unsigned FIRST_OFFSET  = 2,
+    parameter  int unsigned MASK_LANES    = 3,
+    localparam int unsigned BANKS         = 2,
+    localparam int unsigned INDEX_W       = INFLIGHT_W - 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,6 +23,7 @@ module mcq_match_state
     input logic [INFLIGHT_W-1:0] open_slot,
     input logic                  close,
     input logic [INFLIGHT_W-1:0] close_slot,
+    input logic                  retire,
 
     // Early multicast claims
     input logic                        early_write,
@@ -33,6 +40,15 @@ module mcq_match_state
     input port_mask_t                  late_out_claim,
     input port_t      [ NUM_PORTS-1:0] late_out_src,
     input class_t     [ NUM_PORTS-1:0] late_out_class,
+
+    // Starter matches
+    input  logic                        start_write,
+    input  logic       [INFLIGHT_W-1:0] start_slot,
+    input  port_mask_t                  start_in_set,
+    input  port_t      [ NUM_PORTS-1:0] start_in_dest,
+    input  port_mask_t                  start_out_set,
+    output port_mask_t                  start_in_matched,
+    output port_mask_t                  start_out_matched,
 
     // Grant steps read the matched inputs and outputs
     input  logic       [BANKS-1:0][INDEX_W-1:0] grant_index,
@@ -68,20 +84,34 @@ module mcq_match_state
     // Holds
     input  logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] req,
     output logic [MAX_INFLIGHT-1:0]                               hold_valid,
-    output logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold
+    output logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold,
+    output logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_firm,
+
+    // Live masks. Lane l serves the matching at offset FIRST_OFFSET + 2 l,
+    // plus one when shifted, and gives its masked requests by output for the
+    // next cycle.
+    input  logic                                        shifted,
+    input  logic       [MASK_LANES-1:0][INFLIGHT_W-1:0] lane_slot,
+    input  port_mask_t [MASK_LANES-1:0][ NUM_PORTS-1:0] lane_thin,
+    output port_mask_t [MASK_LANES-1:0][ NUM_PORTS-1:0] lane_block
 );
 
   // Control state
-  port_mask_t [MAX_INFLIGHT-1:0]                uc_valid;
-  port_mask_t [MAX_INFLIGHT-1:0]                mc_busy;
-  port_mask_t [MAX_INFLIGHT-1:0]                mc_claim;
-  port_mask_t [MAX_INFLIGHT-1:0]                out_matched;
-  port_mask_t [MAX_INFLIGHT-1:0]                in_matched;
+  port_mask_t [MAX_INFLIGHT-1:0]                               uc_valid;
+  port_mask_t [MAX_INFLIGHT-1:0]                               mc_busy;
+  port_mask_t [MAX_INFLIGHT-1:0]                               mc_claim;
+  port_mask_t [MAX_INFLIGHT-1:0]                               out_matched;
+  port_mask_t [MAX_INFLIGHT-1:0]                               in_matched;
 
   // Match data, read only under the valid bits above
-  port_t      [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] uc_dest;
-  port_t      [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] mc_src;
-  class_t     [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] mc_class;
+  port_t      [MAX_INFLIGHT-1:0][NUM_PORTS-1:0]                uc_dest;
+
+  // Issue records
+  port_mask_t [MAX_INFLIGHT-1:0]                               issued_valid;
+  port_t      [MAX_INFLIGHT-1:0][NUM_PORTS-1:0]                issued_dest;
+  logic       [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] issued;
+  port_t      [MAX_INFLIGHT-1:0][NUM_PORTS-1:0]                mc_src;
+  class_t     [MAX_INFLIGHT-1:0][NUM_PORTS-1:0]                mc_class;
 
   for (genvar k = 0; k < MAX_INFLIGHT; k++) begin : g_slot
     localparam int unsigned BANK = k % BANKS;
@@ -91,6 +121,7 @@ module mcq_match_state
     logic       closed;
     logic       early_hit;
     logic       late_hit;
+    logic       start_hit;
     logic       accept_hit;
     logic       complete_hit;
     port_mask_t uc_set;
@@ -100,6 +131,7 @@ module mcq_match_state
     assign closed       = close && (close_slot == INFLIGHT_W'(k));
     assign early_hit    = early_write && (early_slot == INFLIGHT_W'(k));
     assign late_hit     = late_write && (late_slot == INFLIGHT_W'(k));
+    assign start_hit    = start_write && (start_slot == INFLIGHT_W'(k));
     assign accept_hit   = accept_write[BANK] && (accept_index[BANK] == INDEX);
     assign complete_hit = complete_write[BANK] && (complete_index[BANK] == INDEX);
 
@@ -107,7 +139,10 @@ module mcq_match_state
     always_comb begin
       uc_set  = '0;
       out_set = '0;
-      if (accept_hit) begin
+      if (start_hit) begin
+        uc_set  = start_in_set;
+        out_set = start_out_set;
+      end else if (accept_hit) begin
         uc_set  = accept_in_set[BANK];
         out_set = accept_out_set[BANK];
       end else if (complete_hit) begin
@@ -152,7 +187,9 @@ module mcq_match_state
 
     always_ff @(posedge clk) begin
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-        if (accept_hit && accept_in_set[BANK][i]) begin
+        if (start_hit && start_in_set[i]) begin
+          uc_dest[k][i] <= start_in_dest[i];
+        end else if (accept_hit && accept_in_set[BANK][i]) begin
           uc_dest[k][i] <= accept_in_dest[BANK][i];
         end else if (complete_hit && complete_in_set[BANK][i]) begin
           uc_dest[k][i] <= complete_in_dest[BANK][i];
@@ -177,9 +214,32 @@ module mcq_match_state
       port_mask_t matched_row;
       port_mask_t free_row;
 
-      assign matched_row = uc_valid[k][i] ? (port_mask_t'(1) << uc_dest[k][i]) : '0;
-      assign free_row    = in_matched[k][i] ? '0 : ~out_matched[k];
-      assign hold[k][i]  = req[k][i] & (matched_row | free_row) & {NUM_PORTS{hold_valid[k]}};
+      assign matched_row     = uc_valid[k][i] ? (port_mask_t'(1) << uc_dest[k][i]) : '0;
+      assign free_row        = in_matched[k][i] ? '0 : ~out_matched[k];
+      assign hold[k][i]      = req[k][i] & (matched_row | free_row) & {NUM_PORTS{hold_valid[k]}};
+      assign hold_firm[k][i] = req[k][i] & matched_row & {NUM_PORTS{hold_valid[k]}};
+    end
+
+    // Issue record. Every issue position retires its slot's record, and a
+    // skipped matching leaves it empty.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        issued_valid[k] <= '0;
+      end else if (retire && close_slot == INFLIGHT_W'(k)) begin
+        issued_valid[k] <= close ? uc_valid[k] : '0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (retire && close_slot == INFLIGHT_W'(k)) begin
+        issued_dest[k] <= uc_dest[k];
+      end
+    end
+
+    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_issued
+      for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
+        assign issued[k][i][j] = issued_valid[k][i] && issued_dest[k][i] == port_t'(j);
+      end
     end
   end
 
@@ -199,11 +259,67 @@ module mcq_match_state
     assign complete_out_matched[b] = out_matched[complete_slot];
   end
 
+  // Live masks. A request that was not clear at its snapshot may be taken
+  // only while no older matching can still take the pair's cell: none still
+  // in flight holds the pair, and none issued it since the snapshot. The mask
+  // is one cycle old when used, which is safe: an older hold only shrinks (a
+  // pending pair becomes matched or is released, never the reverse), an issue
+  // lowers the count on the edge that moves the pair from its hold to its
+  // issue record, and a younger matching counts this one as older. The
+  // request was made with the count above every matched hold, so with no
+  // older hold or issue left on the pair a cell remains for it. Any older
+  // hold masks the pair, without counting the holds against the count, which
+  // is exact for a queue of one cell and only slows a short queue that
+  // several older matchings hold.
+  for (genvar l = 0; l < MASK_LANES; l++) begin : g_lane
+    logic       [MAX_INFLIGHT-1:0] use_hold;
+    logic       [MAX_INFLIGHT-1:0] use_issued;
+    port_mask_t [   NUM_PORTS-1:0] touched;
+
+    // Slot k holds the matching d = lane_slot - k numbers older. It is in
+    // flight while its offset, the lane's plus 2 d, has not passed the issue,
+    // and its issue record is current after that.
+    always_comb begin
+      for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
+        logic        [INFLIGHT_W-1:0] distance;
+        int unsigned                  offset;
+        distance      = lane_slot[l] - INFLIGHT_W'(k);
+        offset        = FIRST_OFFSET + 2 * l + 32'(shifted) + 2 * 32'(distance);
+        use_hold[k]   = distance != '0 && offset <= MATCH_LATENCY;
+        use_issued[k] = distance != '0 && offset > MATCH_LATENCY;
+      end
+    end
+
+    // Pairs an older matching can take, by output
+    for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
+      for (genvar i = 0; i < NUM_PORTS; i++) begin : g_input
+        always_comb begin
+          touched[j][i] = 1'b0;
+          for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
+            touched[j][i] = touched[j][i] | (use_hold[k] & hold[k][i][j]) |
+                (use_issued[k] & issued[k][i][j]);
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        lane_block[l] <= '0;
+      end else begin
+        lane_block[l] <= lane_thin[l] & touched;
+      end
+    end
+  end
+
+  assign start_in_matched = in_matched[start_slot];
+  assign start_out_matched = out_matched[start_slot];
+
   assign issue_uc_valid = uc_valid[issue_slot];
-  assign issue_uc_dest  = uc_dest[issue_slot];
-  assign issue_mc_busy  = mc_busy[issue_slot];
+  assign issue_uc_dest = uc_dest[issue_slot];
+  assign issue_mc_busy = mc_busy[issue_slot];
   assign issue_mc_claim = mc_claim[issue_slot];
-  assign issue_mc_src   = mc_src[issue_slot];
+  assign issue_mc_src = mc_src[issue_slot];
   assign issue_mc_class = mc_class[issue_slot];
 
 endmodule

@@ -13,6 +13,7 @@ namespace match {
 constexpr int kSlots = 8;
 constexpr int kIterMax = 4;
 constexpr int kOffsetEarly = 1;
+constexpr int kOffsetStart = 2;
 constexpr int kOffsetGrant = 3;
 constexpr int kOffsetComplete = kOffsetGrant + kIterMax + 1;
 constexpr int kBlocks = 4;
@@ -24,15 +25,24 @@ constexpr int kIssuePhaseB = 0;
 // Step that matched an input: iterations 1..kIterMax, then the completion pass
 constexpr int kStepNone = 0;
 constexpr int kStepCompletion = kIterMax + 1;
+constexpr int kStepStarter = kIterMax + 2;
+
+// Queue-proportional starter: 8-bit draws from a 16-bit LFSR per input
+constexpr int kDrawBits = 8;
 
 struct Snapshot {
     int n = 0;
     std::vector<uint8_t> req;
     std::vector<uint8_t> cls;
     std::vector<uint8_t> lvl;
+    std::vector<uint8_t> clr;  // request clear of every older hold
+    std::vector<uint8_t> cnt;  // count of the requested class, 0 to 15
 
-    explicit Snapshot(int ports = 0) : n(ports), req(ports * ports), cls(ports * ports), lvl(ports * ports) {}
+    explicit Snapshot(int ports = 0)
+        : n(ports), req(ports * ports), cls(ports * ports), lvl(ports * ports), clr(ports * ports), cnt(ports * ports) {}
+    int count(int i, int j) const { return cnt[i * n + j]; }
     bool r(int i, int j) const { return req[i * n + j] != 0; }
+    bool clear(int i, int j) const { return clr[i * n + j] != 0; }
     int c(int i, int j) const { return cls[i * n + j]; }
     int l(int i, int j) const { return lvl[i * n + j]; }
 };
@@ -69,6 +79,8 @@ struct Matching {
     long start = 0;
     int slot = 0;
     int budget = 1;
+    bool qps = false;
+    std::vector<int> draw;  // starter draw per input
     Snapshot snap;
     Claims early;
     Claims late;
@@ -81,6 +93,14 @@ struct Matching {
     std::vector<int> out_mc_class;
     std::vector<int> grant;        // last grant step, input per output
     std::vector<int> step;         // step that matched each input
+
+    // Live mask: blocked pairs used in this cycle, and those computed for the
+    // next one. At the completion load the open requests are fixed and the
+    // others dropped.
+    std::vector<uint8_t> blocked;
+    std::vector<uint8_t> blocked_next;
+    std::vector<uint8_t> open_at_load;
+    bool loaded = false;
 
     Matching(int ports, long num, long cycle, int bud, const Snapshot& s);
     bool in_free(int i) const { return in_uc[i] < 0 && in_mc_class[i] < 0; }
@@ -97,14 +117,18 @@ public:
     // Expected outputs in the current cycle, from the registered state
     bool hold_valid(int slot) const;
     bool hold(int slot, int i, int j) const;
+    bool hold_firm(int slot, int i, int j) const;
     const Matching* in_slot(int slot) const;
     const Matching* at_offset(long cycle, int offset) const;
     Issue expected_issue(long cycle) const;
 
     // Advance over the clock edge at the end of cycle. early and late are the
     // multicast scheduler's replies in this cycle (empty when none).
-    void step(long cycle, bool even_phase, bool take, const Snapshot& snap, int budget_raw,
+    void step(long cycle, bool even_phase, bool take, const Snapshot& snap, int budget_raw, bool qps,
               const Claims& early, const Claims& late);
+
+    // Output the starter proposed input i to in matching m, or -1
+    int proposal(const Matching& m, int i) const;
 
     // Set when the model found its own input inconsistent
     const std::string& model_error() const { return error_; }
@@ -117,12 +141,26 @@ private:
     long number_ = 0;
     std::vector<int> grant_ptr_;
     std::vector<int> accept_ptr_;
+    std::vector<int> start_ptr_;
+    std::vector<uint32_t> lfsr_;
     std::array<std::unique_ptr<Matching>, kSlots> slots_;
-    std::string error_;
+    mutable std::string error_;
+
+    // Unicast matches of issued matchings, kept by matching number
+    struct Record {
+        long number = -1;
+        std::vector<int> dest;
+    };
+    std::array<Record, kSlots> issued_;
+
+    bool requested(const Matching& m, int i, int j) const;
+    bool touched(long number, int i, int j) const;
+    void update_mask(Matching& m) const;
 
     std::vector<int> grant_step(const Matching& m, int iteration) const;
     std::vector<int> accept_step(const Matching& m, int iteration);
     void complete_block(Matching& m, int block) const;
+    void start(Matching& m, std::vector<int>& start_next) const;
     void apply_claims(Matching& m, const Claims& claims, bool late);
 };
 
