@@ -14,7 +14,10 @@ void Scoreboard::expect(const Expected& cell) {
     const uint64_t flow = flow_key(cell.src, cell.dest, cell.cls);
     flows_[flow].push_back(cell);
     index_[index_key(cell.key, cell.dest)] = flow;
-    if (cell.mcast) ++mcast_expected;
+    if (cell.mcast) {
+        ++mcast_expected;
+        if (mcast_[cell.key].expected++ == 0) ++mcast_cells;
+    }
     if (on_expect) on_expect(cell);
 }
 
@@ -26,12 +29,26 @@ void Scoreboard::retire_missing(Expected& cell) {
         ++loose_lost;
         return;
     }
-    if (cell.lossy) {
+    if (cell.mcast) {
+        McastCopies& copies = mcast_[cell.key];
+        ++copies.missing;
+        if (cell.lossy && copies.delivered > 0) {
+            std::ostringstream msg;
+            msg << "multicast cell input " << cell.src << " seq " << (cell.key & 0xffffffffu) << ": copy for output "
+                << cell.dest << " lost or overtaken after " << copies.delivered << " of " << copies.expected
+                << " copies were delivered";
+            errors_(msg.str());
+        }
+        // A lossy multicast cell refused by admission is one congestion drop
+        if (cell.lossy && copies.missing == copies.expected) ++missing[cell.src][cell.cls];
+        mcast_settle(cell.key);
+        if (cell.lossy) return;
+    } else if (cell.lossy) {
         ++missing[cell.src][cell.cls];
         return;
     }
     std::ostringstream msg;
-    msg << "lossless cell lost or overtaken: input " << cell.src << " seq " << (cell.key & 0xffffffffu) << " output "
+    msg << "lossless " << (cell.mcast ? "multicast copy" : "cell") << " lost or overtaken: input " << cell.src << " seq " << (cell.key & 0xffffffffu) << " output "
         << cell.dest << " class " << cell.cls << " (arrived cycle " << cell.arrival << ")";
     errors_(msg.str());
 }
@@ -78,9 +95,26 @@ void Scoreboard::deliver(const ReceivedCell& rx) {
         msg << where.str() << " tx_vc " << rx.vc << " but class " << cell.cls;
         errors_(msg.str());
     }
-    if (cell.mcast) ++mcast_delivered;
+    if (cell.mcast) {
+        ++mcast_delivered;
+        McastCopies& copies = mcast_[key];
+        ++copies.delivered;
+        if (copies.missing > 0 && !cell.loose) {
+            std::ostringstream msg;
+            msg << where.str() << ": multicast copy delivered after " << copies.missing
+                << " other copies were taken as lost";
+            errors_(msg.str());
+        }
+        mcast_settle(key);
+    }
     if (cell.loose) ++loose_delivered;
     if (on_delivered) on_delivered(cell, rx.first_cycle);
+}
+
+void Scoreboard::mcast_settle(uint64_t key) {
+    auto found = mcast_.find(key);
+    if (found != mcast_.end() && found->second.delivered + found->second.missing >= found->second.expected)
+        mcast_.erase(found);
 }
 
 void Scoreboard::loosen_pending() {

@@ -21,7 +21,7 @@ struct Expected {
     int cls = 0;
     bool lossy = false;
     bool mcast = false;
-    bool loose = false;  // may be lost without a count (core reset, multicast not built)
+    bool loose = false;  // may be lost without a count (core reset)
     CellWords words{};
     uint64_t gen_cycle = 0;
     uint64_t arrival = 0;
@@ -60,6 +60,7 @@ public:
     uint64_t loose_delivered = 0;
     uint64_t mcast_expected = 0;
     uint64_t mcast_delivered = 0;
+    uint64_t mcast_cells = 0;
 
 private:
     uint64_t flow_key(int src, int dest, int cls) const {
@@ -68,11 +69,20 @@ private:
     static uint64_t index_key(uint64_t key, int out) { return (key << 6) | static_cast<uint64_t>(out); }
     void retire_missing(Expected& cell);
 
+    // Copies of one multicast cell, which is dropped whole or delivered whole
+    struct McastCopies {
+        int expected = 0;
+        int delivered = 0;
+        int missing = 0;
+    };
+    void mcast_settle(uint64_t key);
+
     int ports_;
     ErrorSink errors_;
     std::unordered_map<uint64_t, std::deque<Expected>> flows_;
     std::unordered_map<uint64_t, uint64_t> index_;  // cell and output to flow
     std::unordered_map<uint64_t, const char*> dropped_;
+    std::unordered_map<uint64_t, McastCopies> mcast_;
 };
 
 }  // namespace mcq

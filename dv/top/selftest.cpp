@@ -314,6 +314,95 @@ void check_scoreboard(Checker& t) {
     t.check(errors.size() == 1, "scoreboard: lossless cell left at the end is an error");
 }
 
+// Multicast copies in the model and the scoreboard
+void check_multicast(Checker& t) {
+    ModelBench m;
+    auto mcast = [&](int src, uint32_t fanout, int header_class) {
+        Cell c;
+        c.src = src;
+        c.mcast = true;
+        c.fanout = fanout;
+        c.header_class = header_class;
+        c.vc = header_class;
+        c.seq = m.seq++;
+        build_cell(c);
+        m.store[cell_key(src, c.seq)] = c;
+        return c;
+    };
+
+    // Copies go to the fanout less ports that are down or do not exist
+    const Cell wide = mcast(1, 0x100u | (1u << 2) | (1u << 5) | (1u << 7), 0);
+    m.whole(1, wide, 0x7F);
+    t.check(m.scoreboard.pending() == 2, "model: multicast copies only to ports that are up");
+    t.check(m.model.owed[1][0] == 1, "model: one lossless credit per multicast cell, not per copy");
+    m.whole(1, mcast(1, (1u << 7) | (1u << 12), 1), 0x7F);
+    t.check(m.model.predicted.per_class[1][1][reg::kNodestDrops] == 1, "model: fanout with no port up is dropped");
+    t.check(m.errors.empty(), "model: no errors in the multicast streams");
+
+    std::vector<std::string> errors;
+    Scoreboard sb(4, [&](const std::string& e) { errors.push_back(e); });
+    auto copy = [](const Cell& c, int dest, int cls, bool lossy) {
+        Expected e;
+        e.key = cell_key(c.src, c.seq);
+        e.src = c.src;
+        e.dest = dest;
+        e.cls = cls;
+        e.lossy = lossy;
+        e.mcast = c.mcast;
+        e.words = c.words;
+        return e;
+    };
+    auto cell = [](int src, uint32_t seq, bool is_mcast, int dest) {
+        Cell c;
+        c.src = src;
+        c.seq = seq;
+        c.mcast = is_mcast;
+        c.fanout = is_mcast ? 0x6 : 0;
+        c.dest = dest;
+        build_cell(c);
+        return c;
+    };
+
+    // A lossy multicast cell dropped whole counts once
+    const Cell dropped = cell(0, 0, true, 0);
+    sb.expect(copy(dropped, 1, 4, true));
+    sb.expect(copy(dropped, 2, 4, true));
+    sb.finish();
+    t.check(errors.empty() && sb.missing[0][4] == 1, "scoreboard: dropped multicast cell is one congestion drop");
+
+    // A lossy multicast cell with one copy delivered and one lost is an error
+    const Cell partial = cell(0, 1, true, 0), after = cell(0, 2, false, 2);
+    sb.expect(copy(partial, 1, 4, true));
+    sb.expect(copy(partial, 2, 4, true));
+    sb.expect(copy(after, 2, 4, true));
+    sb.deliver({1, 4, partial.words, 10});
+    sb.deliver({2, 4, after.words, 20});
+    t.check(errors.size() == 1, "scoreboard: multicast cell partly delivered is an error");
+
+    // A unicast cell must not overtake an older multicast cell for its output
+    errors.clear();
+    const Cell older = cell(1, 0, true, 0), younger = cell(1, 1, false, 2);
+    sb.expect(copy(older, 1, 0, false));
+    sb.expect(copy(older, 2, 0, false));
+    sb.expect(copy(younger, 2, 0, false));
+    sb.deliver({1, 0, older.words, 30});
+    sb.deliver({2, 0, younger.words, 40});
+    t.check(errors.size() == 1, "scoreboard: unicast overtaking multicast is an error");
+    sb.deliver({2, 0, older.words, 50});
+    t.check(errors.size() == 2, "scoreboard: the overtaken copy is then unexpected");
+
+    // And the reverse
+    errors.clear();
+    const Cell first = cell(2, 0, false, 1), second = cell(2, 1, true, 0);
+    sb.expect(copy(first, 1, 0, false));
+    sb.expect(copy(second, 1, 0, false));
+    sb.expect(copy(second, 2, 0, false));
+    sb.deliver({2, 0, second.words, 60});
+    sb.deliver({1, 0, second.words, 70});
+    t.check(errors.size() == 1, "scoreboard: multicast overtaking unicast is an error");
+    t.check(sb.mcast_cells == 4, "scoreboard: multicast cells counted once each");
+}
+
 void check_traffic(Checker& t) {
     for (Pattern pattern : {Pattern::uniform, Pattern::diagonal, Pattern::hotspot}) {
         TrafficSpec spec;
@@ -377,6 +466,7 @@ std::vector<std::string> run_model_selftest() {
     check_oq(t);
     check_switch_model(t);
     check_scoreboard(t);
+    check_multicast(t);
     check_traffic(t);
     check_upstream(t);
     return t.failures;

@@ -26,13 +26,18 @@ Verdict SwitchModel::judge(int port, const CellWords& words, int vc, uint64_t up
     if (!((up_mask >> port) & 1)) return Verdict::disabled;
     if (header_crc(words) != header.crc) return Verdict::crc;
     if (!config_->active(mapped) || (config_->lossless(mapped) && mapped != vc)) return Verdict::class_error;
-    const uint64_t all_ports = ports_ >= 64 ? ~0ull : (1ull << ports_) - 1;
     if (header.mcast) {
-        if ((header.fanout & up_mask & all_ports) == 0) return Verdict::no_destination;
+        if (copy_mask(header.fanout, up_mask) == 0) return Verdict::no_destination;
     } else if (header.dest >= ports_ || !((up_mask >> header.dest) & 1)) {
         return Verdict::no_destination;
     }
     return Verdict::pass;
+}
+
+// Fanout bits at or above NUM_PORTS name no port that is up, so they are removed too
+uint32_t SwitchModel::copy_mask(uint32_t fanout, uint64_t up_mask) const {
+    const uint64_t all_ports = ports_ >= 64 ? ~0ull : (1ull << ports_) - 1;
+    return static_cast<uint32_t>(fanout & up_mask & all_ports);
 }
 
 void SwitchModel::start_cell(int port, uint64_t cycle, const LinkBeat& beat, uint64_t up_mask) {
@@ -42,6 +47,7 @@ void SwitchModel::start_cell(int port, uint64_t cycle, const LinkBeat& beat, uin
     f.beat = 1;
     f.vc = beat.vc;
     f.first_cycle = cycle;
+    f.up_mask = up_mask;
     for (int w = 0; w < kBeatWords; ++w) f.words[w] = beat.data[w];
     const HeaderView header = parse_header(f.words);
     f.key = cell_key(header.src, header.seq);
@@ -106,7 +112,6 @@ void SwitchModel::complete_cell(int port, uint64_t cycle) {
     cell.cls = f.mapped;
     cell.lossy = !config_->lossless(f.mapped);
     cell.mcast = header.mcast;
-    cell.loose = header.mcast;
     cell.words = f.words;
     cell.gen_cycle = gen_cycle;
     cell.arrival = cycle;
@@ -120,8 +125,9 @@ void SwitchModel::complete_cell(int port, uint64_t cycle) {
         scoreboard_->expect(cell);
         return;
     }
+    const uint32_t copies = copy_mask(header.fanout, f.up_mask);
     for (int out = 0; out < ports_; ++out) {
-        if (!((header.fanout >> out) & 1)) continue;
+        if (!((copies >> out) & 1)) continue;
         cell.dest = out;
         scoreboard_->expect(cell);
     }

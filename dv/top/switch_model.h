@@ -55,6 +55,9 @@ public:
 
     Verdict judge(int port, const CellWords& words, int vc, uint64_t up_mask, int& mapped) const;
 
+    // Outputs that get a copy of a multicast cell: its fanout less the ports that are down
+    uint32_t copy_mask(uint32_t fanout, uint64_t up_mask) const;
+
 private:
     enum class Frame { idle, in_cell, hunt };
 
@@ -68,6 +71,7 @@ private:
         Verdict verdict = Verdict::pass;
         int mapped = 0;
         uint64_t first_cycle = 0;
+        uint64_t up_mask = 0;  // port_up of every port when rx_sop was taken
         CellWords words{};
     };
 
