@@ -1,5 +1,7 @@
 #include "traffic.h"
 
+#include <algorithm>
+
 namespace mcq {
 
 const char* pattern_name(Pattern pattern) {
@@ -39,6 +41,32 @@ int Traffic::pick_dest(size_t position) {
     return spec_.ports[0];
 }
 
+uint32_t Traffic::pick_fanout() {
+    uint32_t fanout = 0;
+    if (spec_.fanout_min <= 0) {
+        while (fanout == 0)
+            for (int p : spec_.ports)
+                if (rng_.chance(0.3)) fanout |= 1u << p;
+    } else {
+        const int n = static_cast<int>(spec_.ports.size());
+        const int most = spec_.fanout_max > 0 ? std::min(spec_.fanout_max, n) : n;
+        const int size = rng_.range(std::min(spec_.fanout_min, most), most);
+        std::vector<int> pool = spec_.ports;
+        for (int k = 0; k < size; ++k) {
+            const int pick = k + static_cast<int>(rng_.below(static_cast<uint32_t>(n - k)));
+            std::swap(pool[k], pool[pick]);
+            fanout |= 1u << pool[k];
+        }
+    }
+    if (spec_.stray_bits && rng_.chance(spec_.stray_chance)) {
+        std::vector<int> stray;
+        for (int b = 0; b < 32; ++b)
+            if ((spec_.stray_bits >> b) & 1) stray.push_back(b);
+        fanout |= 1u << stray[rng_.below(static_cast<uint32_t>(stray.size()))];
+    }
+    return fanout;
+}
+
 void Traffic::tick(uint64_t cycle) {
     if (cycle < spec_.start || cycle >= spec_.stop) return;
     const double now = static_cast<double>(cycle);
@@ -53,10 +81,7 @@ void Traffic::tick(uint64_t cycle) {
 
             const int src = spec_.ports[i];
             if (spec_.mcast_fraction > 0.0 && rng_.chance(spec_.mcast_fraction)) {
-                uint32_t fanout = 0;
-                while (fanout == 0)
-                    for (int p : spec_.ports)
-                        if (rng_.chance(0.3)) fanout |= 1u << p;
+                const uint32_t fanout = pick_fanout();
                 make_cell_(src, 0, true, fanout, spec_.mcast_class >= 0 ? spec_.mcast_class : header_class, cycle);
             } else {
                 make_cell_(src, pick_dest(i), false, 0, header_class, cycle);

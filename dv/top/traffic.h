@@ -22,6 +22,10 @@ struct TrafficSpec {
     std::array<double, kNumClasses> class_weight{1.0};  // header class mix
     double mcast_fraction = 0.0;
     int mcast_class = -1;  // header class of multicast cells, or the class mix
+    int fanout_min = 0;    // fanout size drawn evenly from min to max, or each port at 0.3 when 0
+    int fanout_max = 0;    // 0 for every active port
+    uint32_t stray_bits = 0;    // fanout bits of ports that do not exist
+    double stray_chance = 0.0;  // chance that a multicast cell also names one of them
     uint64_t start = 0;
     uint64_t stop = ~0ull;
 };
@@ -46,6 +50,8 @@ public:
     int pick_dest(size_t position);
 
 private:
+    uint32_t pick_fanout();
+
     TrafficSpec spec_;
     std::vector<double> slot_;
     std::vector<double> next_;
