@@ -52,8 +52,20 @@ $(eval $(call mcq_top_test,review_one_cell_voq,top8,+seed=review_one_cell_voq))
 $(eval $(call mcq_top_test,review_deep_voq,top8,+seed=review_deep_voq))
 $(eval $(call mcq_top_test,review_drain_rule,top32,+seed=review_drain_rule))
 
-# Multicast is not built yet: unicast must stay intact beside it
+# Multicast, and the order between unicast and multicast cells
 $(eval $(call mcq_top_test,multicast_accept,top8,+seed=multicast_accept))
+$(eval $(call mcq_top_test,mcast_mix_1c_8p,top8,+seed=mcast_mix_1c_8p +load=0.5 +mcast=0.2 +classes=1 +stray=0.1 +cycles=12000))
+$(eval $(call mcq_top_test,mcast_mix_8c_8p,top8,+seed=mcast_mix_8c_8p +load=0.4 +mcast=0.25 +classes=8 +stray=0.1 +cycles=12000))
+$(eval $(call mcq_top_test,mcast_mix_lossy_8p,top8,+seed=mcast_mix_lossy_8p +load=0.9 +mcast=0.3 +classes=1 +lossy=1 +cycles=8000))
+$(eval $(call mcq_top_test,mcast_mix_1c_32p,top32,+seed=mcast_mix_1c_32p +load=0.4 +mcast=0.05 +classes=1 +cycles=4000))
+$(eval $(call mcq_top_test,mcast_mix_8c_32p,top32,+seed=mcast_mix_8c_32p +load=0.4 +mcast=0.05 +classes=8 +cycles=4000))
+$(eval $(call mcq_top_test,mcast_half_blocked,top8,+seed=mcast_half_blocked))
+$(eval $(call mcq_top_test,mcast_order_pairs,top8,+seed=mcast_order_pairs +rounds=3))
+$(eval $(call mcq_top_test,mcast_lossless_backpressure,top8,+seed=mcast_lossless_backpressure))
+$(eval $(call mcq_top_test,review_mcast_order,top32,+seed=review_mcast_order +trials=2))
+$(eval $(call mcq_top_test,review_mcast_order8,top8,+seed=review_mcast_order8 +trials=4))
+$(eval $(call mcq_top_test,mcast_weight,top8,+seed=mcast_weight +weights=1:3))
+$(eval $(call mcq_top_test,review_mcast_alternate,top8,+seed=review_mcast_alternate +load=0.95 +slots=2500))
 
 # Shortened performance runs (2,000 slots)
 $(eval $(call mcq_top_test,perf_queue_n8_l080_short,top32,+seed=perf_queue_n8_l080 +ports=8 +load=0.8 +slots=2000))

@@ -975,19 +975,24 @@ void test_multicast(Env& env, const TestArgs& args) {
     spec.start = env.cycle;
     env.start_traffic(spec);
     env.run(cycles);
-    env.drain(200000);
-    env.finish_scoreboard();
-    std::printf("MEASURE multicast_accept: %llu multicast copies expected, %llu delivered, %llu missing\n",
+    finish(env);
+    std::printf("MEASURE multicast_accept: %llu multicast copies expected, %llu delivered\n",
                 static_cast<unsigned long long>(env.scoreboard.mcast_expected),
-                static_cast<unsigned long long>(env.scoreboard.mcast_delivered),
-                static_cast<unsigned long long>(env.scoreboard.loose_lost));
-    env.check_credits_restored();
+                static_cast<unsigned long long>(env.scoreboard.mcast_delivered));
+    env.require(env.scoreboard.mcast_expected > 0, "no multicast cell was sent");
     report_cells(env);
 }
 
 }  // namespace
 
 void test_resets(Env& env, const TestArgs& args);
+void test_mcast_mix(Env& env, const TestArgs& args);
+void test_mcast_half_blocked(Env& env, const TestArgs& args);
+void test_mcast_order_pairs(Env& env, const TestArgs& args);
+void test_review_mcast_order(Env& env, const TestArgs& args);
+void test_review_mcast_alternate(Env& env, const TestArgs& args);
+void test_mcast_lossless_backpressure(Env& env, const TestArgs& args);
+void test_mcast_weight(Env& env, const TestArgs& args);
 
 const TestEntry* find_test(const std::string& test) {
     static const std::vector<TestEntry> table = {
@@ -1010,6 +1015,13 @@ const TestEntry* find_test(const std::string& test) {
         {"sim_speed", true, test_sim_speed},
         {"perf_queue", true, test_perf_queue},
         {"perf_tput", true, test_perf_tput},
+        {"mcast_mix", true, test_mcast_mix},
+        {"mcast_half_blocked", true, test_mcast_half_blocked},
+        {"mcast_order_pairs", true, test_mcast_order_pairs},
+        {"review_mcast_order", true, test_review_mcast_order},
+        {"review_mcast_alternate", true, test_review_mcast_alternate},
+        {"mcast_lossless_backpressure", true, test_mcast_lossless_backpressure},
+        {"mcast_weight", true, test_mcast_weight},
     };
     const TestEntry* best = nullptr;
     size_t best_length = 0;
