@@ -157,19 +157,20 @@ void test_mcast_mix(Env& env, const TestArgs& args) {
         env.down[p].credit_delay_min = 1;
         env.down[p].credit_delay_max = env.rng.range(2, 32);
     }
+    // Ports above the first "up" stay down, and fanouts may name them
+    const int up = static_cast<int>(args.number("up", static_cast<uint64_t>(env.ports)));
     env.power_on();
     env.apply_config();
-    env.enable_ports(port_range(0, env.ports - 1));
+    env.enable_ports(port_range(0, up - 1));
 
     spec.load = load;
-    spec.ports = port_range(0, env.ports - 1);
+    spec.ports = port_range(0, up - 1);
     spec.mcast_fraction = mcast;
     spec.fanout_min = static_cast<int>(args.number("fmin", 2));
     spec.fanout_max = static_cast<int>(args.number("fmax", 0));
-    if (env.ports < 32) {
-        spec.stray_bits = ~mask_of(spec.ports);
-        spec.stray_chance = args.real("stray", 0.0);
-    }
+    spec.stray_bits = ~mask_of(spec.ports);
+    spec.stray_chance = args.real("stray", 0.0);
+    spec.stray_only = args.real("stray_only", 0.0);
     spec.start = env.cycle;
     env.start_traffic(spec);
     env.run(cycles);

@@ -58,12 +58,13 @@ uint32_t Traffic::pick_fanout() {
             fanout |= 1u << pool[k];
         }
     }
-    if (spec_.stray_bits && rng_.chance(spec_.stray_chance)) {
-        std::vector<int> stray;
-        for (int b = 0; b < 32; ++b)
-            if ((spec_.stray_bits >> b) & 1) stray.push_back(b);
-        fanout |= 1u << stray[rng_.below(static_cast<uint32_t>(stray.size()))];
-    }
+    if (!spec_.stray_bits) return fanout;
+    std::vector<int> stray;
+    for (int b = 0; b < 32; ++b)
+        if ((spec_.stray_bits >> b) & 1) stray.push_back(b);
+    auto any_stray = [&] { return 1u << stray[rng_.below(static_cast<uint32_t>(stray.size()))]; };
+    if (rng_.chance(spec_.stray_only)) return any_stray() | any_stray();
+    if (rng_.chance(spec_.stray_chance)) fanout |= any_stray();
     return fanout;
 }
 

@@ -24,8 +24,9 @@ struct TrafficSpec {
     int mcast_class = -1;  // header class of multicast cells, or the class mix
     int fanout_min = 0;    // fanout size drawn evenly from min to max, or each port at 0.3 when 0
     int fanout_max = 0;    // 0 for every active port
-    uint32_t stray_bits = 0;    // fanout bits of ports that do not exist
+    uint32_t stray_bits = 0;    // fanout bits of ports that are down or do not exist
     double stray_chance = 0.0;  // chance that a multicast cell also names one of them
+    double stray_only = 0.0;    // chance that a multicast cell names only them
     uint64_t start = 0;
     uint64_t stop = ~0ull;
 };
