@@ -54,11 +54,13 @@ void quiet_links(Env& env) {
     env.run(40);
 }
 
-void traffic_on(Env& env) {
+void traffic_on(Env& env, double mcast) {
     TrafficSpec spec;
     spec.load = 0.5;
     for (int p = 0; p < env.ports; ++p) spec.ports.push_back(p);
     spec.class_weight = {1, 1, 1, 1, 0, 0, 0, 0};
+    spec.mcast_fraction = mcast;
+    spec.fanout_min = 2;
     spec.start = env.cycle;
     env.start_traffic(spec);
 }
@@ -94,6 +96,7 @@ void check_port_up_rise(Env& env, uint64_t fall, uint64_t reset_end, const char*
 
 void test_resets(Env& env, const TestArgs& args) {
     const uint64_t cycles = args.number("cycles", 3000);
+    const double mcast = args.real("mcast", 0.0);
     const int probe = 0;
 
     SwitchConfig& config = env.config;
@@ -118,7 +121,7 @@ void test_resets(Env& env, const TestArgs& args) {
     env.enable_ports(all);
 
     // Core reset in mid-traffic, with credits held on both sides
-    traffic_on(env);
+    traffic_on(env, mcast);
     env.run(cycles);
     quiet_links(env);
     std::printf("INFO rst_n asserted at cycle %llu\n", static_cast<unsigned long long>(env.cycle));
@@ -160,7 +163,7 @@ void test_resets(Env& env, const TestArgs& args) {
                 static_cast<unsigned long long>(env.scoreboard.loose_delivered));
 
     // Register reset in mid-traffic
-    traffic_on(env);
+    traffic_on(env, mcast);
     env.run(cycles);
     env.traffic.reset();
     quiet_links(env);
@@ -212,7 +215,7 @@ void test_resets(Env& env, const TestArgs& args) {
     env.apply_config();
     env.enable_ports(all);
     pause_senders(env, false);
-    traffic_on(env);
+    traffic_on(env, mcast);
     env.run(cycles);
     env.drain(400000);
     env.finish_scoreboard();

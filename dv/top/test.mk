@@ -60,6 +60,7 @@ $(eval $(call mcq_top_test,mcast_mix_lossy_8p,top8,+seed=mcast_mix_lossy_8p +loa
 $(eval $(call mcq_top_test,mcast_mix_down_8p,top8,+seed=mcast_mix_down_8p +up=6 +load=0.5 +mcast=0.2 +classes=8 +stray=0.3 +stray_only=0.1 +cycles=8000))
 $(eval $(call mcq_top_test,mcast_mix_1c_32p,top32,+seed=mcast_mix_1c_32p +load=0.4 +mcast=0.05 +classes=1 +cycles=4000))
 $(eval $(call mcq_top_test,mcast_mix_8c_32p,top32,+seed=mcast_mix_8c_32p +load=0.4 +mcast=0.05 +classes=8 +cycles=4000))
+$(eval $(call mcq_top_test,resets8_mcast,top8,+seed=resets8_mcast_mid_traffic +mcast=0.15))
 $(eval $(call mcq_top_test,mcast_half_blocked,top8,+seed=mcast_half_blocked))
 $(eval $(call mcq_top_test,mcast_order_pairs,top8,+seed=mcast_order_pairs +rounds=3))
 $(eval $(call mcq_top_test,mcast_lossless_backpressure,top8,+seed=mcast_lossless_backpressure))
