@@ -42,6 +42,10 @@ rtl/sched/mcq_match_store.sv
 rtl/sched/mcq_request_agg.sv
 rtl/sched/mcq_request_agg_pair.sv
 rtl/sched/mcq_request_agg_row.sv
+rtl/sched/mcq_mcast_sched_filter.sv
+rtl/sched/mcq_mcast_sched_grant.sv
+rtl/sched/mcq_mcast_sched_head.sv
+rtl/sched/mcq_mcast_sched.sv
 rtl/output/mcq_crossbar.sv
 rtl/output/mcq_egress_sched.sv
 rtl/output/mcq_output_queue.sv

@@ -1,0 +1,713 @@
+// Multicast scheduler bench: the scheduler with the real matching engine, a
+// random unicast snapshot source and a model of the input buffers' multicast
+// queues with reference counts
+module mcq_mcast_sched_tb;
+  import mcq_pkg::*;
+  import mcq_unit_random_pkg::*;
+
+  localparam int unsigned READOUT_CYCLES = 6;
+  localparam int unsigned HISTORY = 8;
+  localparam int unsigned QUEUE_LIMIT = 6;
+  localparam int unsigned MASK_DELAY = 3;
+
+  // Test controls
+  string           test_name;
+  string           mode;
+  string           seed_name;
+  longint unsigned rng;
+  int              cycles;
+  int              weight_arg;
+  int              failures;
+  string           first_failure;
+
+  logic            clk;
+  logic            rst_n;
+  phase_t          phase;
+
+  mcq_cfg_if cfg ();
+  mcq_snapshot_if snapshot ();
+  mcq_mcast_if mcast ();
+  mcq_issue_if issue ();
+  mcq_bp_if oq_bp[NUM_PORTS] ();
+  mcq_mcast_head_if head[NUM_PORTS] ();
+
+  // Stimulus
+  logic traffic_on;
+  logic unicast_on;
+  logic masks_on;
+  logic ports_on;
+  port_mask_t port_up;
+  class_mask_t [NUM_PORTS-1:0] bp_mask;
+  port_mask_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] order_block;
+  port_mask_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] order_single;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] req;
+  class_t [NUM_PORTS-1:0][NUM_PORTS-1:0] req_class;
+  level_t [NUM_PORTS-1:0][NUM_PORTS-1:0] req_level;
+  level_t [NUM_CLASSES-1:0] class_level;
+  logic [WEIGHT_W-1:0] weight;
+
+  // Buffer side, per input
+  class_mask_t [NUM_PORTS-1:0] head_valid;
+  ib_addr_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_addr;
+  port_mask_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_fanout;
+  logic [NUM_PORTS-1:0] advance_valid;
+  class_t [NUM_PORTS-1:0] advance_class;
+  logic [NUM_PORTS-1:0] claim_valid;
+  class_t [NUM_PORTS-1:0] claim_class;
+  port_mask_t [NUM_PORTS-1:0] claim_outputs;
+  logic [NUM_PORTS-1:0] claim_first;
+  logic [NUM_PORTS-1:0] remove_valid;
+  class_t [NUM_PORTS-1:0] remove_class;
+  port_mask_t [NUM_PORTS-1:0] remove_outputs;
+  ib_addr_t [NUM_PORTS-1:0] issue_addr;
+
+  // Model: cells by id, queues of ids, address owners
+  int next_id;
+  ib_addr_t cell_addr[int];
+  class_t cell_class[int];
+  port_mask_t cell_fanout[int];
+  port_mask_t cell_claimed[int];
+  port_mask_t cell_removed[int];
+  port_mask_t cell_delivered[int];
+  int cell_refs[int];
+  int queue[NUM_PORTS][NUM_CLASSES][$];
+  int owner[NUM_PORTS][IB_CELLS];
+  int pool[NUM_PORTS][$];
+  int cooldown[NUM_PORTS][NUM_CLASSES];
+  int last_delivered[NUM_PORTS][NUM_CLASSES][NUM_PORTS];
+  int readout_due[$];
+  int readout_input[$];
+  int readout_id[$];
+  int first_claims[NUM_PORTS];
+  int early_claims;
+  int late_claims;
+  int single_passes;
+  int removals;
+  int deliveries;
+  int mcast_issues[NUM_PORTS];
+  longint now;
+
+  // Mask history, indexed by cycle modulo HISTORY
+  port_mask_t up_history[HISTORY];
+  class_mask_t [NUM_PORTS-1:0] bp_history[HISTORY];
+  port_mask_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] block_history[HISTORY];
+  port_mask_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] single_history[HISTORY];
+  logic early_history[HISTORY];
+  issue_in_t [NUM_PORTS-1:0] issue_history[HISTORY];
+  logic issued_history[HISTORY];
+
+  // Share measurement at output 0
+  int share_mcast;
+  int share_unicast;
+  int share_idle;
+  logic share_window;
+
+  // Clock
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  mcq_slot_timer u_slot_timer (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .phase(phase)
+  );
+
+  always_comb begin
+    cfg.glb              = '0;
+    cfg.glb.class_enable = '1;
+    cfg.glb.iter_budget  = ITER_W'(ITER_MAX);
+    cfg.glb.mcast_weight = weight;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      cfg.cls[c]       = '0;
+      cfg.cls[c].level = class_level[c];
+    end
+  end
+  assign cfg.port            = '0;
+  assign cfg.port_up         = port_up;
+
+  assign snapshot.snap_valid = rst_n && !phase[0];
+  assign snapshot.req        = req;
+  assign snapshot.req_class  = req_class;
+  assign snapshot.req_level  = req_level;
+  assign snapshot.req_count  = '0;
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_port
+    assign oq_bp[i].bp          = bp_mask[i];
+    assign head[i].head_valid   = head_valid[i];
+    assign head[i].head_addr    = head_addr[i];
+    assign head[i].head_fanout  = head_fanout[i];
+    assign head[i].order_block  = order_block[i];
+    assign head[i].order_single = order_single[i];
+    assign advance_valid[i]     = head[i].advance_valid;
+    assign advance_class[i]     = head[i].advance_class;
+    assign claim_valid[i]       = head[i].claim_valid;
+    assign claim_class[i]       = head[i].claim_class;
+    assign claim_outputs[i]     = head[i].claim_outputs;
+    assign claim_first[i]       = head[i].claim_first;
+    assign remove_valid[i]      = head[i].remove_valid;
+    assign remove_class[i]      = head[i].remove_class;
+    assign remove_outputs[i]    = head[i].remove_outputs;
+    assign issue_addr[i]        = head[i].issue_addr;
+  end
+
+  mcq_match_engine u_match_engine (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .phase   (phase),
+      .cfg     (cfg.unit),
+      .snapshot(snapshot.engine),
+      .mcast   (mcast.engine),
+      .issue   (issue.engine)
+  );
+
+  mcq_mcast_sched u_mcast_sched (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg.unit),
+      .bp        (oq_bp),
+      .hold_valid(snapshot.hold_valid),
+      .hold      (snapshot.hold),
+      .hold_class(snapshot.hold_class),
+      .mcast     (mcast.mcast),
+      .head      (head)
+  );
+
+  // Helpers
+  function automatic int unsigned pick(int unsigned range);
+    return int'(next_random(rng) % longint'(range));
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return pick(100) < percent;
+  endfunction
+
+  task automatic fail(string message);
+    failures++;
+    if (failures == 1) begin
+      first_failure = $sformatf("cycle %0d: %s", now, message);
+    end
+    if (failures <= 20) begin
+      $display("ERROR cycle %0d: %s", now, message);
+    end
+  endtask
+
+  function automatic int slot_of(int cycle_back);
+    return int'((now - longint'(cycle_back)) % longint'(HISTORY));
+  endfunction
+
+  task automatic release_cell(int input_port, int id);
+    owner[input_port][cell_addr[id]] = -1;
+    pool[input_port].push_back(int'(cell_addr[id]));
+  endtask
+
+  task automatic drop_reference(int input_port, int id, string why);
+    cell_refs[id]--;
+    if (cell_refs[id] < 0) begin
+      fail($sformatf("input %0d cell %0d: reference count below zero at %s", input_port, id, why));
+    end else if (cell_refs[id] == 0) begin
+      release_cell(input_port, id);
+    end
+  endtask
+
+  // Arrivals: one multicast cell per input at most, fanout among ports up
+  task automatic arrivals();
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      int         c;
+      port_mask_t fanout;
+      int         id;
+      if (mode == "share") begin
+        if (i == 0 || !traffic_on) continue;
+        c = 0;
+        if (queue[i][c].size() >= QUEUE_LIMIT) continue;
+        fanout = port_mask_t'(1);
+      end else begin
+        if (!traffic_on || !chance(20)) continue;
+        c = pick(NUM_CLASSES);
+        if (queue[i][c].size() >= QUEUE_LIMIT) continue;
+        fanout = port_mask_t'(next_random(rng)) & port_up;
+        if (chance(20)) begin
+          fanout = port_up;
+        end
+        if (fanout == '0) continue;
+      end
+      if (pool[i].size() == 0) continue;
+      id                      = next_id++;
+      cell_addr[id]           = ib_addr_t'(pool[i].pop_front());
+      cell_class[id]          = class_t'(c);
+      cell_fanout[id]         = fanout;
+      cell_claimed[id]        = '0;
+      cell_removed[id]        = '0;
+      cell_delivered[id]      = '0;
+      cell_refs[id]           = 1;
+      owner[i][cell_addr[id]] = id;
+      queue[i][c].push_back(id);
+    end
+  endtask
+
+  // Head-side events of one input
+  task automatic head_events(int i);
+    if (claim_valid[i]) begin
+      int c;
+      int id;
+      c = int'(claim_class[i]);
+      if (queue[i][c].size() == 0 || !head_valid[i][c]) begin
+        fail($sformatf("input %0d class %0d: claim without a head", i, c));
+      end else begin
+        id = queue[i][c][0];
+        if ((claim_outputs[i] & ~cell_fanout[id]) != '0) begin
+          fail($sformatf(
+               "input %0d cell %0d: claim %h outside fanout %h",
+               i,
+               id,
+               claim_outputs[i],
+               cell_fanout[id]
+               ));
+        end
+        if ((claim_outputs[i] & (cell_claimed[id] | cell_removed[id])) != '0) begin
+          fail($sformatf(
+               "input %0d cell %0d: output claimed twice or after removal (%h)",
+               i,
+               id,
+               claim_outputs[i]
+               ));
+        end
+        cell_claimed[id] |= claim_outputs[i];
+        if (early_history[slot_of(1)]) early_claims++;
+        else late_claims++;
+        if (claim_first[i]) begin
+          cell_refs[id]++;
+          first_claims[i]++;
+        end
+        check_masks(i, c, claim_outputs[i]);
+      end
+    end
+
+    if (remove_valid[i]) begin
+      int c;
+      int id;
+      c = int'(remove_class[i]);
+      if (queue[i][c].size() == 0 || !head_valid[i][c]) begin
+        fail($sformatf("input %0d class %0d: removal without a head", i, c));
+      end else begin
+        id = queue[i][c][0];
+        if ((remove_outputs[i] & ~(cell_fanout[id] & ~cell_claimed[id] & ~cell_removed[id])) != '0)
+        begin
+          fail($sformatf(
+               "input %0d cell %0d: removal %h outside the residue", i, id, remove_outputs[i]));
+        end
+        if ((remove_outputs[i] & up_history[slot_of(2)]) != '0) begin
+          fail($sformatf(
+               "input %0d cell %0d: removal %h of ports that are up", i, id, remove_outputs[i]));
+        end
+        cell_removed[id] |= remove_outputs[i];
+        removals++;
+      end
+    end
+
+    if (advance_valid[i]) begin
+      int c;
+      int id;
+      c = int'(advance_class[i]);
+      if (queue[i][c].size() == 0 || !head_valid[i][c]) begin
+        fail($sformatf("input %0d class %0d: head move without a head", i, c));
+      end else begin
+        id = queue[i][c].pop_front();
+        if ((cell_claimed[id] | cell_removed[id]) != cell_fanout[id]) begin
+          fail($sformatf(
+               "input %0d cell %0d: head moved with residue %h",
+               i,
+               id,
+               cell_fanout[id] & ~cell_claimed[id] & ~cell_removed[id]
+               ));
+        end
+        drop_reference(i, id, "head move");
+        cooldown[i][c] = 2 + pick(3);
+      end
+    end
+  endtask
+
+  // A claim seen at the buffer in cycle x was decided from masks of cycle
+  // x - MASK_DELAY. An early claim never passes order_single. A late claim
+  // passes it only behind an older matching's unicast match of the same
+  // input, output and class, which issues one or three cycles before.
+  task automatic check_masks(int i, int c, port_mask_t outputs);
+    logic early;
+    early = early_history[slot_of(1)];
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      if (!outputs[j]) continue;
+      if (!up_history[slot_of(MASK_DELAY)][j] || !up_history[slot_of(2)][j]) begin
+        fail($sformatf("input %0d class %0d: claim for output %0d while it was down", i, c, j));
+      end
+      if (bp_history[slot_of(MASK_DELAY)][j][c]) begin
+        fail($sformatf("input %0d class %0d: claim for back-pressured output %0d", i, c, j));
+      end
+      if (block_history[slot_of(MASK_DELAY)][i][c][j]) begin
+        fail($sformatf("input %0d class %0d: claim for output %0d under order_block", i, c, j));
+      end
+      if (single_history[slot_of(MASK_DELAY)][i][c][j]) begin
+        logic matched;
+        matched = 1'b0;
+        for (int back = 1; back <= 3; back += 2) begin
+          issue_in_t entry;
+          entry = issue_history[slot_of(back)][i];
+          if (issued_history[slot_of(
+                  back
+              )] && entry.valid && !entry.mcast && entry.dest == port_t'(j) &&
+                  entry.tclass == class_t'(c)) begin
+            matched = 1'b1;
+          end
+        end
+        single_passes++;
+        if (early || !matched) begin
+          fail($sformatf(
+               "input %0d class %0d: claim for output %0d under order_single (%s)",
+               i,
+               c,
+               j,
+               early ? "early" : "late, no older match"
+               ));
+        end
+      end
+    end
+  endtask
+
+  // Issue: every multicast delivery against the model
+  task automatic issue_events();
+    if (!issue.valid) return;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      issue_in_t  entry;
+      port_mask_t outputs;
+      int         id;
+      entry   = issue.by_input[i];
+      outputs = '0;
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if (issue.by_output[j].valid && issue.by_output[j].mcast && issue.by_output[j].src == port_t'(i))
+        begin
+          outputs[j] = 1'b1;
+        end
+      end
+      if (!(entry.valid && entry.mcast)) begin
+        if (outputs != '0) begin
+          fail($sformatf("input %0d: multicast deliveries %h without an input entry", i, outputs));
+        end
+        continue;
+      end
+      mcast_issues[i]++;
+      id = owner[i][issue_addr[i]];
+      if (id < 0) begin
+        fail($sformatf("input %0d: issue_addr %0d names no stored cell", i, issue_addr[i]));
+        continue;
+      end
+      if (cell_class[id] != entry.tclass) begin
+        fail($sformatf(
+             "input %0d cell %0d: issued in class %0d, stored in %0d",
+             i,
+             id,
+             entry.tclass,
+             cell_class[id]
+             ));
+      end
+      if ((outputs & ~cell_claimed[id]) != '0 || (outputs & cell_delivered[id]) != '0) begin
+        fail($sformatf(
+             "input %0d cell %0d: delivered %h, claimed %h, delivered before %h",
+             i,
+             id,
+             outputs,
+             cell_claimed[id],
+             cell_delivered[id]
+             ));
+      end
+      if (outputs == '0) begin
+        fail($sformatf("input %0d cell %0d: read out with no output", i, id));
+      end
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if (!outputs[j]) continue;
+        if (last_delivered[i][cell_class[id]][j] >= id) begin
+          fail($sformatf(
+               "input %0d class %0d output %0d: cell %0d after cell %0d",
+               i,
+               cell_class[id],
+               j,
+               id,
+               last_delivered[i][cell_class[id]][j]
+               ));
+        end
+        last_delivered[i][cell_class[id]][j] = id;
+      end
+      cell_delivered[id] |= outputs;
+      deliveries += $countones(outputs);
+      readout_due.push_back(int'(now) + READOUT_CYCLES);
+      readout_input.push_back(i);
+      readout_id.push_back(id);
+    end
+
+    // Share at output 0
+    if (share_window) begin
+      if (!issue.by_output[0].valid) share_idle++;
+      else if (issue.by_output[0].mcast) share_mcast++;
+      else share_unicast++;
+    end
+  endtask
+
+  task automatic readouts();
+    while (readout_due.size() > 0 && readout_due[0] <= int'(now)) begin
+      void'(readout_due.pop_front());
+      drop_reference(readout_input.pop_front(), readout_id.pop_front(), "read-out end");
+    end
+  endtask
+
+  // Heads presented for the next cycle
+  task automatic present_heads();
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (cooldown[i][c] > 0) begin
+          cooldown[i][c]--;
+        end
+        if (cooldown[i][c] == 0 && queue[i][c].size() > 0) begin
+          head_valid[i][c]  <= 1'b1;
+          head_addr[i][c]   <= cell_addr[queue[i][c][0]];
+          head_fanout[i][c] <= cell_fanout[queue[i][c][0]];
+        end else begin
+          head_valid[i][c] <= 1'b0;
+        end
+      end
+    end
+  endtask
+
+  // Masks and unicast requests for the next cycle
+  task automatic drive_masks();
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (!masks_on) begin
+          bp_mask[j][c] <= 1'b0;
+        end else if (chance(2)) begin
+          bp_mask[j][c] <= chance(30);
+        end
+      end
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          if (!masks_on) begin
+            order_block[i][c][j]  <= 1'b0;
+            order_single[i][c][j] <= 1'b0;
+          end else if (chance(1)) begin
+            order_block[i][c][j]  <= chance(15);
+            order_single[i][c][j] <= chance(25);
+          end
+        end
+      end
+    end
+    if (!ports_on) begin
+      port_up <= '1;
+    end else if (chance(1)) begin
+      int p;
+      p = pick(NUM_PORTS);
+      if (!port_up[p] || $countones(~port_up) < 2) begin
+        port_up[p] <= !port_up[p];
+      end
+    end
+  endtask
+
+  task automatic drive_requests();
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if (mode == "share") begin
+          req[i][j]       <= unicast_on && i == 0 && j == 0;
+          req_class[i][j] <= '0;
+          req_level[i][j] <= '0;
+        end else begin
+          req[i][j]       <= unicast_on && chance(25);
+          req_class[i][j] <= class_t'(pick(NUM_CLASSES));
+          req_level[i][j] <= level_t'(pick(4));
+        end
+      end
+    end
+  endtask
+
+  // Main clocked model
+  always @(posedge clk) begin
+    if (rst_n) begin
+      now++;
+      readouts();
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        head_events(i);
+      end
+      issue_events();
+      arrivals();
+
+      up_history[slot_of(0)]     = port_up;
+      bp_history[slot_of(0)]     = bp_mask;
+      block_history[slot_of(0)]  = order_block;
+      single_history[slot_of(0)] = order_single;
+      early_history[slot_of(0)]  = mcast.early_valid;
+      issue_history[slot_of(0)]  = issue.by_input;
+      issued_history[slot_of(0)] = issue.valid;
+
+      present_heads();
+      drive_masks();
+      drive_requests();
+    end
+  end
+
+  function automatic bit drained();
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (queue[i][c].size() != 0) return 1'b0;
+      end
+    end
+    return readout_due.size() == 0;
+  endfunction
+
+  // End checks: every cell delivered or removed on every output of its
+  // fanout, every reference dropped, and one first claim per read-out
+  task automatic final_checks();
+    $display(
+        "cells %0d, deliveries %0d, early claims %0d, late claims %0d, removals %0d, order_single passes %0d",
+        next_id, deliveries, early_claims, late_claims, removals, single_passes);
+    if (mode != "share" && (next_id < cycles / 20 || early_claims == 0 || late_claims == 0)) begin
+      fail("too little multicast traffic for the test to mean anything");
+    end
+    if (mode == "ports" && removals == 0) begin
+      fail("no port went down under a queued cell");
+    end
+    foreach (cell_fanout[id]) begin
+      if ((cell_delivered[id] | cell_removed[id]) != cell_fanout[id]) begin
+        fail($sformatf(
+             "cell %0d: fanout %h, delivered %h, removed %h",
+             id,
+             cell_fanout[id],
+             cell_delivered[id],
+             cell_removed[id]
+             ));
+      end
+      if (cell_refs[id] != 0) begin
+        fail($sformatf("cell %0d: %0d references left", id, cell_refs[id]));
+      end
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (first_claims[i] != mcast_issues[i]) begin
+        fail($sformatf(
+             "input %0d: %0d first claims for %0d multicast read-outs",
+             i,
+             first_claims[i],
+             mcast_issues[i]
+             ));
+      end
+    end
+  endtask
+
+  task automatic check_share();
+    int total;
+    int expected;
+    total = share_mcast + share_unicast;
+    expected = (total * int'(weight)) / (int'(weight) + 1);
+    $display("share at output 0: multicast %0d, unicast %0d, idle %0d, weight %0d", share_mcast,
+             share_unicast, share_idle, weight);
+    if (share_idle != 0) begin
+      fail($sformatf("output 0 idle in %0d matchings of the share window", share_idle));
+    end
+    if (total < 100) begin
+      fail($sformatf("share window saw only %0d matchings", total));
+    end
+    if (share_mcast < expected - 1 || share_mcast > expected + 1) begin
+      fail($sformatf(
+           "multicast share %0d of %0d, expected %0d for weight %0d",
+           share_mcast,
+           total,
+           expected,
+           weight
+           ));
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test_name=%s", test_name)) test_name = "mcast_sched";
+    if (!$value$plusargs("test=%s", mode)) mode = "random";
+    if (!$value$plusargs("seed=%s", seed_name)) seed_name = "mcast";
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 10000;
+    if (!$value$plusargs("weight=%d", weight_arg)) weight_arg = 1;
+    rng           = seed_from_name(seed_name);
+    failures      = 0;
+    first_failure = "";
+    now           = 0;
+    next_id       = 0;
+    weight        = WEIGHT_W'(weight_arg);
+    share_mcast   = 0;
+    share_unicast = 0;
+    share_idle    = 0;
+    early_claims  = 0;
+    late_claims   = 0;
+    single_passes = 0;
+    removals      = 0;
+    deliveries    = 0;
+    share_window  = 1'b0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      first_claims[i] = 0;
+      mcast_issues[i] = 0;
+      for (int a = 0; a < IB_CELLS; a++) begin
+        owner[i][a] = -1;
+        pool[i].push_back(a);
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        cooldown[i][c] = 0;
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          last_delivered[i][c][j] = -1;
+        end
+      end
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_level[c] = (mode == "share") ? '0 : level_t'(pick(4));
+    end
+    traffic_on   = 1'b1;
+    unicast_on   = 1'b1;
+    masks_on     = mode == "random" || mode == "ports";
+    ports_on     = mode == "ports";
+    port_up      = '1;
+    bp_mask      = '0;
+    order_block  = '0;
+    order_single = '0;
+    req          = '0;
+    req_class    = '0;
+    req_level    = '0;
+    head_valid   = '0;
+    head_addr    = '0;
+    head_fanout  = '0;
+
+    rst_n        = 1'b0;
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+
+    if (mode == "share") begin
+      repeat (200) @(posedge clk);
+      share_window = 1'b1;
+      repeat (cycles) @(posedge clk);
+      share_window = 1'b0;
+      check_share();
+    end else begin
+      repeat (cycles) @(posedge clk);
+    end
+
+    // Drain with every port up and no masks or unicast in the way
+    traffic_on = 1'b0;
+    unicast_on = 1'b0;
+    masks_on   = 1'b0;
+    ports_on   = 1'b0;
+    for (int wait_cycles = 0; wait_cycles < 4000 && !drained(); wait_cycles++) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    if (!drained()) begin
+      fail("queues did not drain within 4000 cycles");
+    end
+    final_checks();
+
+    if (failures == 0) begin
+      $display("PASS %s", test_name);
+    end else begin
+      $display("FAIL %s: %0d errors, first: %s", test_name, failures, first_failure);
+    end
+    $finish;
+  end
+
+endmodule

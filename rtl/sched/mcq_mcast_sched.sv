@@ -1,0 +1,278 @@
+// Multicast scheduler. Each input offers one head cell per matching, chosen
+// in the snapshot cycle, and every output grants one offer in the early
+// allocation (against unicast by level and weighted turn) and, if it is still
+// free, in the late fill. An input takes every grant for its offer, so a
+// cell's fanout splits over matchings until its residue is claimed. The
+// pointer of each level is shared by all outputs and moves past an input
+// when that input's head cell at the level leaves the head.
+module mcq_mcast_sched
+  import mcq_pkg::*;
+#(
+    localparam int unsigned LEVELS = 1 << LEVEL_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    mcq_cfg_if.unit cfg,
+    mcq_bp_if.agg   bp [NUM_PORTS],
+
+    // Holds of the matchings in flight, from the engine's snapshot interface
+    input logic   [MAX_INFLIGHT-1:0]                               hold_valid,
+    input logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold,
+    input class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_class,
+
+    mcq_mcast_if.mcast      mcast,
+    mcq_mcast_head_if.sched head [NUM_PORTS]
+);
+
+  // Cycles from the early allocation of a matching to its late fill, and
+  // from the late fill to its issue
+  localparam int unsigned LATE_AFTER_EARLY = 11;
+  localparam int unsigned ISSUE_AFTER_LATE = 2;
+  localparam int unsigned FLIGHT = LATE_AFTER_EARLY + ISSUE_AFTER_LATE - 1;
+  localparam int unsigned OLDER_SPAN = 2;
+
+  // Registered configuration and port state
+  port_mask_t                                     up;
+  port_mask_t  [ NUM_CLASSES-1:0]                 open;
+  class_mask_t [ NUM_CLASSES-1:0]                 outranks;
+  level_t      [ NUM_CLASSES-1:0]                 level;
+  class_mask_t [   NUM_PORTS-1:0]                 bp_class;
+  logic        [    WEIGHT_W-1:0]                 weight;
+
+  // Holds for the offer, [input][output]
+  port_mask_t  [   NUM_PORTS-1:0]                 held_any;
+
+  // Matchings after their early allocation
+  logic        [        FLIGHT:1]                 flight_valid;
+  logic        [        FLIGHT:1][INFLIGHT_W-1:0] flight_slot;
+  logic                                           late_read;
+  logic                                           late_prepare;
+  logic        [  INFLIGHT_W-1:0]                 late_prepare_slot;
+  logic        [MAX_INFLIGHT-1:0]                 older;
+
+  // Per-input offers and candidates, [input][output]
+  logic        [   NUM_PORTS-1:0]                 offer_valid;
+  class_t      [   NUM_PORTS-1:0]                 offer_class;
+  level_t      [   NUM_PORTS-1:0]                 offer_level;
+  port_mask_t  [   NUM_PORTS-1:0]                 early_candidate;
+  class_t      [   NUM_PORTS-1:0]                 late_class;
+  level_t      [   NUM_PORTS-1:0]                 late_level;
+  port_mask_t  [   NUM_PORTS-1:0]                 late_candidate;
+
+  // Grants, [output][input], and claims, [input][output]
+  port_mask_t  [   NUM_PORTS-1:0]                 early_grant;
+  port_mask_t  [   NUM_PORTS-1:0]                 late_grant;
+  port_mask_t  [   NUM_PORTS-1:0]                 early_claim;
+  port_mask_t  [   NUM_PORTS-1:0]                 late_claim;
+
+  // Shared pointers
+  port_t       [      LEVELS-1:0]                 pointer;
+  logic        [   NUM_PORTS-1:0]                 move_valid;
+  level_t      [   NUM_PORTS-1:0]                 move_level;
+
+  for (genvar j = 0; j < NUM_PORTS; j++) begin : g_bp
+    assign bp_class[j] = bp[j].bp;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      up       <= '0;
+      open     <= '0;
+      outranks <= '0;
+      level    <= '0;
+      weight   <= '0;
+    end else begin
+      up     <= cfg.port_up;
+      weight <= cfg.glb.mcast_weight;
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        level[c] <= cfg.cls[c].level;
+        for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+          open[c][j] <= cfg.glb.class_enable[c] && !bp_class[j][c] && cfg.port_up[j];
+        end
+        for (int unsigned d = 0; d < NUM_CLASSES; d++) begin
+          outranks[c][d] <= (cfg.cls[c].level > cfg.cls[d].level) ||
+              (cfg.cls[c].level == cfg.cls[d].level && c >= d);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_any <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        held_any[i] <= '0;
+        for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
+          if (hold_valid[k]) begin
+            held_any[i] <= held_any[i] | hold[k][i];
+          end
+        end
+      end
+    end
+  end
+
+  // Matching pipeline from the early allocation on
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flight_valid <= '0;
+      flight_slot  <= '0;
+    end else begin
+      flight_valid <= {flight_valid[FLIGHT-1:1], mcast.early_valid};
+      flight_slot  <= {flight_slot[FLIGHT-1:1], mcast.early_slot};
+    end
+  end
+
+  assign late_read         = flight_valid[LATE_AFTER_EARLY-2];
+  assign late_prepare      = flight_valid[LATE_AFTER_EARLY-1];
+  assign late_prepare_slot = flight_slot[LATE_AFTER_EARLY-1];
+
+  // When the late fill of matching m is prepared, the younger matchings
+  // m + 1 and on hold the slots after m, so the older ones are right behind it
+  always_comb begin
+    for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
+      logic [INFLIGHT_W-1:0] distance;
+      distance = late_prepare_slot - INFLIGHT_W'(k);
+      older[k] = hold_valid[k] && distance != '0 && 32'(distance) <= OLDER_SPAN;
+    end
+  end
+
+  // Inputs
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_input
+    port_mask_t [MAX_INFLIGHT-1:0]                hold_row;
+    class_t     [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] hold_class_row;
+
+    for (genvar k = 0; k < MAX_INFLIGHT; k++) begin : g_slot
+      assign hold_row[k]       = hold[k][i];
+      assign hold_class_row[k] = hold_class[k][i];
+    end
+
+    for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
+      assign early_claim[i][j] = early_grant[j][i];
+      assign late_claim[i][j]  = late_grant[j][i];
+    end
+
+    mcq_mcast_sched_head u_head (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .head             (head[i]),
+        .up               (up),
+        .open             (open),
+        .outranks         (outranks),
+        .level            (level),
+        .held_any         (held_any[i]),
+        .early_valid      (mcast.early_valid),
+        .early_slot       (mcast.early_slot),
+        .early_claim      (early_claim[i]),
+        .offer_valid      (offer_valid[i]),
+        .offer_class      (offer_class[i]),
+        .offer_level      (offer_level[i]),
+        .early_candidate  (early_candidate[i]),
+        .late_read        (late_read),
+        .late_read_slot   (flight_slot[LATE_AFTER_EARLY-2]),
+        .late_prepare     (late_prepare),
+        .late_prepare_slot(late_prepare_slot),
+        .older            (older),
+        .hold_row         (hold_row),
+        .hold_class_row   (hold_class_row),
+        .late_valid       (mcast.late_valid),
+        .late_in_free     (mcast.late_in_free[i]),
+        .late_claim       (late_claim[i]),
+        .late_class       (late_class[i]),
+        .late_level       (late_level[i]),
+        .late_candidate   (late_candidate[i]),
+        .issue_slot       (flight_slot[FLIGHT]),
+        .move_valid       (move_valid[i]),
+        .move_level       (move_level[i])
+    );
+
+    assign mcast.early_in_busy[i] = early_claim[i] != '0;
+    assign mcast.late_in_busy[i]  = late_claim[i] != '0;
+  end
+
+  // Outputs
+  for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
+    port_mask_t early_request;
+    port_mask_t late_request;
+
+    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_input
+      assign early_request[i] = mcast.early_valid && early_candidate[i][j];
+      assign late_request[i]  = mcast.late_valid && mcast.late_out_free[j] && late_candidate[i][j];
+    end
+
+    mcq_mcast_sched_grant u_grant (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .pointer        (pointer),
+        .weight         (weight),
+        .early_valid    (mcast.early_valid),
+        .early_request  (early_request),
+        .early_level    (offer_level),
+        .unicast_request(mcast.early_uc_request[j]),
+        .unicast_level  (mcast.early_uc_level[j]),
+        .early_grant    (early_grant[j]),
+        .late_request   (late_request),
+        .late_level     (late_level),
+        .late_grant     (late_grant[j])
+    );
+
+    always_comb begin
+      mcast.early_out_src[j]   = '0;
+      mcast.early_out_class[j] = '0;
+      mcast.late_out_src[j]    = '0;
+      mcast.late_out_class[j]  = '0;
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        if (early_grant[j][i]) begin
+          mcast.early_out_src[j]   = mcast.early_out_src[j] | port_t'(i);
+          mcast.early_out_class[j] = mcast.early_out_class[j] | offer_class[i];
+        end
+        if (late_grant[j][i]) begin
+          mcast.late_out_src[j]   = mcast.late_out_src[j] | port_t'(i);
+          mcast.late_out_class[j] = mcast.late_out_class[j] | late_class[i];
+        end
+      end
+    end
+
+    assign mcast.early_out_claim[j] = early_grant[j] != '0;
+    assign mcast.late_out_claim[j]  = late_grant[j] != '0;
+  end
+
+  // Shared pointers. When several heads of one level leave together, the
+  // pointer moves past the first of them from its current place.
+  for (genvar l = 0; l < LEVELS; l++) begin : g_level
+    port_mask_t moved;
+    port_mask_t first;
+    port_t      first_port;
+
+    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_input
+      assign moved[i] = move_valid[i] && move_level[i] == level_t'(l);
+    end
+
+    mcq_rr_pick #(
+        .N(NUM_PORTS)
+    ) u_pick (
+        .req  (moved),
+        .ptr  (pointer[l]),
+        .grant(first)
+    );
+
+    always_comb begin
+      first_port = '0;
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        if (first[i]) begin
+          first_port = first_port | port_t'(i);
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        pointer[l] <= '0;
+      end else if (moved != '0) begin
+        pointer[l] <= first_port + 1'b1;
+      end
+    end
+  end
+
+endmodule

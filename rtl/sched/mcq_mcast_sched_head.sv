@@ -1,0 +1,342 @@
+// Multicast state of one input. We hold the head cell of every class with its
+// residue, pick the input's offer every cycle from the registered state (the
+// early allocation uses the offer picked in the snapshot cycle), keep each
+// matching's offer in its in-flight slot, and prepare the late-fill candidates
+// one cycle ahead. Claims, removals and head moves go back to the input buffer
+// registered. Claims of the previous cycle are masked out of both candidate
+// vectors, because the residue they come from is one cycle older.
+module mcq_mcast_sched_head
+  import mcq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    mcq_mcast_head_if.sched head,
+
+    // Registered port state, open classes per output and class ranking
+    input port_mask_t                    up,
+    input port_mask_t  [NUM_CLASSES-1:0] open,
+    input class_mask_t [NUM_CLASSES-1:0] outranks,
+    input level_t      [NUM_CLASSES-1:0] level,
+
+    // Outputs that any matching in flight holds for this input, for the offer
+    input port_mask_t held_any,
+
+    // Early allocation
+    input  logic                        early_valid,
+    input  logic       [INFLIGHT_W-1:0] early_slot,
+    input  port_mask_t                  early_claim,
+    output logic                        offer_valid,
+    output class_t                      offer_class,
+    output level_t                      offer_level,
+    output port_mask_t                  early_candidate,
+
+    // Late fill, prepared from the slot read two cycles and one cycle ahead
+    input  logic                                         late_read,
+    input  logic       [  INFLIGHT_W-1:0]                late_read_slot,
+    input  logic                                         late_prepare,
+    input  logic       [  INFLIGHT_W-1:0]                late_prepare_slot,
+    input  logic       [MAX_INFLIGHT-1:0]                older,
+    input  port_mask_t [MAX_INFLIGHT-1:0]                hold_row,
+    input  class_t     [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] hold_class_row,
+    input  logic                                         late_valid,
+    input  logic                                         late_in_free,
+    input  port_mask_t                                   late_claim,
+    output class_t                                       late_class,
+    output level_t                                       late_level,
+    output port_mask_t                                   late_candidate,
+
+    // Read-out address of the matching that issues in the next cycle
+    input logic [INFLIGHT_W-1:0] issue_slot,
+
+    // Head moves for the shared pointers
+    output logic   move_valid,
+    output level_t move_level
+);
+
+  // Head cells
+  class_mask_t                    head_valid;
+  ib_addr_t    [ NUM_CLASSES-1:0] head_addr;
+  port_mask_t  [ NUM_CLASSES-1:0] residue;
+  port_mask_t  [ NUM_CLASSES-1:0] order_block;
+  port_mask_t  [ NUM_CLASSES-1:0] order_single;
+
+  // Head moves, removals and claims of this cycle
+  class_mask_t                    load;
+  class_mask_t                    empty;
+  class_mask_t                    advance_pick;
+  class_mask_t                    down;
+  class_mask_t                    remove_pick;
+  port_mask_t  [ NUM_CLASSES-1:0] remove_mask;
+  logic                           claim_early;
+  logic                           claim_late;
+  class_t                         claim_class;
+  port_mask_t                     claim_outputs;
+
+  // Offer
+  port_mask_t  [ NUM_CLASSES-1:0] visible_offer;
+  port_mask_t  [ NUM_CLASSES-1:0] visible_early;
+  class_mask_t                    offer_any;
+  class_mask_t                    offer_pick;
+  logic                           next_offer_valid;
+  class_t                         next_offer_class;
+  port_mask_t                     next_offer_visible;
+  port_mask_t                     offer_visible;
+  ib_addr_t                       offer_addr;
+
+  // In-flight slots
+  logic        [MAX_INFLIGHT-1:0] slot_live;
+  logic        [MAX_INFLIGHT-1:0] slot_busy;
+  class_t      [MAX_INFLIGHT-1:0] slot_class;
+  ib_addr_t    [MAX_INFLIGHT-1:0] slot_addr;
+
+  // Late fill
+  class_t                         read_class;
+  port_mask_t                     late_held;
+  port_mask_t                     next_late_visible;
+  port_mask_t                     late_visible;
+  logic                           late_carry;
+  port_mask_t                     recent_claim;
+
+  // Registered outputs to the buffer
+  logic                           advance_valid;
+  class_t                         advance_class;
+  logic                           claim_valid;
+  class_t                         claim_class_q;
+  port_mask_t                     claim_outputs_q;
+  logic                           claim_first;
+  logic                           remove_valid;
+  class_t                         remove_class;
+  port_mask_t                     remove_outputs;
+  ib_addr_t                       issue_addr;
+
+  // Head loads. A head that we moved on stays valid at the buffer for the
+  // cycle in which the move is presented, so it is not loaded again then.
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+    assign load[c] = head.head_valid[c] && !head_valid[c] &&
+        !(advance_valid && advance_class == class_t'(c));
+    assign empty[c] = head_valid[c] && residue[c] == '0;
+    assign remove_mask[c] = head_valid[c] ? residue[c] & ~up : '0;
+    assign down[c] = remove_mask[c] != '0;
+  end
+
+  // One head move and one removal per cycle, lowest class first
+  assign advance_pick = empty & ~(empty - 1'b1);
+  assign remove_pick  = down & ~(down - 1'b1);
+
+  // Claims of this cycle. The early allocation and the late fill fall on
+  // opposite cycle parities, so at most one of them claims here.
+  assign claim_early  = early_valid && offer_valid && early_claim != '0;
+  assign claim_late   = late_valid && late_claim != '0;
+
+  always_comb begin
+    claim_class   = offer_class;
+    claim_outputs = '0;
+    if (claim_early) begin
+      claim_outputs = early_claim;
+    end else if (claim_late) begin
+      claim_class   = late_class;
+      claim_outputs = late_claim;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid <= '0;
+    end else begin
+      head_valid <= (head_valid | load) & ~advance_pick;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    order_block  <= head.order_block;
+    order_single <= head.order_single;
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      if (load[c]) begin
+        head_addr[c] <= head.head_addr[c];
+        residue[c]   <= head.head_fanout[c];
+      end else begin
+        residue[c] <= residue[c] & ~(remove_pick[c] ? remove_mask[c] : '0) &
+            ~((claim_class == class_t'(c)) ? claim_outputs : '0);
+      end
+    end
+  end
+
+  // Offer. An output held by an older matching in flight counts as visible
+  // for the choice, because that matching may still turn out to take the
+  // unicast cell in front. The early allocation itself uses only outputs
+  // without that exception.
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_visible
+    port_mask_t base;
+
+    assign base = head_valid[c] ? residue[c] & open[c] & ~order_block[c] : '0;
+    assign visible_offer[c] = base & (~order_single[c] | held_any);
+    assign visible_early[c] = base & ~order_single[c];
+    assign offer_any[c] = visible_offer[c] != '0;
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      offer_pick[c] = offer_any[c] && ((offer_any & ~outranks[c]) == '0);
+    end
+  end
+
+  always_comb begin
+    next_offer_valid   = offer_any != '0;
+    next_offer_class   = '0;
+    next_offer_visible = '0;
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      if (offer_pick[c]) begin
+        next_offer_class   = next_offer_class | class_t'(c);
+        next_offer_visible = next_offer_visible | visible_early[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_valid <= 1'b0;
+    end else begin
+      offer_valid <= next_offer_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    offer_class   <= next_offer_class;
+    offer_visible <= next_offer_visible;
+    offer_addr    <= head_addr[next_offer_class];
+  end
+
+  assign offer_level = level[offer_class];
+
+  // Claims of the previous cycle are not in the residue yet
+  always_comb begin
+    recent_claim = '0;
+    if (claim_valid) begin
+      recent_claim = claim_outputs_q;
+    end
+  end
+
+  assign early_candidate = offer_valid ?
+      offer_visible & up & ~((claim_class_q == offer_class) ? recent_claim : '0) : '0;
+
+  // Offers of the matchings in flight. A slot's offer dies when its cell
+  // leaves the head, so a late fill never claims the cell behind it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_live <= '0;
+    end else begin
+      for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
+        if (early_valid && early_slot == INFLIGHT_W'(k)) begin
+          slot_live[k] <= offer_valid && !(advance_valid && advance_class == offer_class);
+        end else if (advance_valid && advance_class == slot_class[k]) begin
+          slot_live[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
+      if (early_valid && early_slot == INFLIGHT_W'(k)) begin
+        slot_busy[k]  <= claim_early;
+        slot_class[k] <= offer_class;
+        slot_addr[k]  <= offer_addr;
+      end
+    end
+  end
+
+  // Late fill candidates, one cycle ahead. By then every older matching has
+  // finished its passes, so its holds are its matched pairs.
+  always_ff @(posedge clk) begin
+    if (late_read) begin
+      read_class <= slot_class[late_read_slot];
+    end
+  end
+
+  always_comb begin
+    late_held = '0;
+    for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
+      for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+        if (older[k] && hold_row[k][j] && hold_class_row[k][j] == read_class) begin
+          late_held[j] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    next_late_visible = '0;
+    if (late_prepare && slot_live[late_prepare_slot] && head_valid[read_class]) begin
+      next_late_visible = residue[read_class] & open[read_class] & ~order_block[read_class] &
+          (~order_single[read_class] | late_held);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_visible <= '0;
+    end else begin
+      late_visible <= next_late_visible;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (late_prepare) begin
+      late_class <= read_class;
+      late_carry <= slot_busy[late_prepare_slot];
+    end
+  end
+
+  assign late_level = level[late_class];
+  assign late_candidate = (late_in_free || late_carry) ?
+      late_visible & up & ~((claim_class_q == late_class) ? recent_claim : '0) : '0;
+
+  // Events to the buffer, registered
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      advance_valid <= 1'b0;
+      claim_valid   <= 1'b0;
+      remove_valid  <= 1'b0;
+    end else begin
+      advance_valid <= advance_pick != '0;
+      claim_valid   <= claim_outputs != '0;
+      remove_valid  <= remove_pick != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    advance_class  <= '0;
+    remove_class   <= '0;
+    remove_outputs <= '0;
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      if (advance_pick[c]) begin
+        advance_class <= class_t'(c);
+      end
+      if (remove_pick[c]) begin
+        remove_class   <= class_t'(c);
+        remove_outputs <= remove_mask[c];
+      end
+    end
+    claim_class_q   <= claim_class;
+    claim_outputs_q <= claim_outputs;
+    claim_first     <= claim_early || !late_carry;
+    issue_addr      <= slot_addr[issue_slot];
+  end
+
+  assign head.advance_valid  = advance_valid;
+  assign head.advance_class  = advance_class;
+  assign head.claim_valid    = claim_valid;
+  assign head.claim_class    = claim_class_q;
+  assign head.claim_outputs  = claim_outputs_q;
+  assign head.claim_first    = claim_first;
+  assign head.remove_valid   = remove_valid;
+  assign head.remove_class   = remove_class;
+  assign head.remove_outputs = remove_outputs;
+  assign head.issue_addr     = issue_addr;
+
+  // Head moves for the shared pointers, on the class level of the cell
+  assign move_valid          = advance_valid;
+  assign move_level          = level[advance_class];
+
+endmodule
