@@ -8,6 +8,7 @@ rtl/ingress/mcq_admission_chk.sv
 rtl/ingress/mcq_ingress_buffer_chk.sv
 rtl/ingress/mcq_ingress_port_chk.sv
 rtl/sched/mcq_match_engine_chk.sv
+rtl/sched/mcq_mcast_sched_chk.sv
 rtl/sched/mcq_request_agg_chk.sv
 rtl/output/mcq_crossbar_chk.sv
 rtl/output/mcq_egress_sched_chk.sv
@@ -25,6 +26,7 @@ rtl/ingress/mcq_admission_bind.sv
 rtl/ingress/mcq_ingress_buffer_bind.sv
 rtl/ingress/mcq_ingress_port_bind.sv
 rtl/sched/mcq_match_engine_bind.sv
+rtl/sched/mcq_mcast_sched_bind.sv
 rtl/sched/mcq_request_agg_bind.sv
 rtl/output/mcq_crossbar_bind.sv
 rtl/output/mcq_egress_sched_bind.sv

@@ -33,43 +33,61 @@ module mcq_mcast_sched
   localparam int unsigned OLDER_SPAN = 2;
 
   // Registered configuration and port state
-  port_mask_t                                     up;
-  port_mask_t  [ NUM_CLASSES-1:0]                 open;
-  class_mask_t [ NUM_CLASSES-1:0]                 outranks;
-  level_t      [ NUM_CLASSES-1:0]                 level;
-  class_mask_t [   NUM_PORTS-1:0]                 bp_class;
-  logic        [    WEIGHT_W-1:0]                 weight;
+  port_mask_t                                      up;
+  port_mask_t  [ NUM_CLASSES-1:0]                  open;
+  class_mask_t [ NUM_CLASSES-1:0]                  outranks;
+  level_t      [ NUM_CLASSES-1:0]                  level;
+  class_mask_t [   NUM_PORTS-1:0]                  bp_class;
+  logic        [    WEIGHT_W-1:0]                  weight;
 
   // Holds for the offer, [input][output]
-  port_mask_t  [   NUM_PORTS-1:0]                 held_any;
+  port_mask_t  [   NUM_PORTS-1:0]                  held_any;
 
   // Matchings after their early allocation
-  logic        [        FLIGHT:1]                 flight_valid;
-  logic        [        FLIGHT:1][INFLIGHT_W-1:0] flight_slot;
-  logic                                           late_read;
-  logic                                           late_prepare;
-  logic        [  INFLIGHT_W-1:0]                 late_prepare_slot;
-  logic        [MAX_INFLIGHT-1:0]                 older;
+  logic        [        FLIGHT:1]                  flight_valid;
+  logic        [        FLIGHT:1][ INFLIGHT_W-1:0] flight_slot;
+  logic                                            late_read;
+  logic                                            late_prepare;
+  logic        [  INFLIGHT_W-1:0]                  late_prepare_slot;
+  logic        [MAX_INFLIGHT-1:0]                  older;
 
   // Per-input offers and candidates, [input][output]
-  logic        [   NUM_PORTS-1:0]                 offer_valid;
-  class_t      [   NUM_PORTS-1:0]                 offer_class;
-  level_t      [   NUM_PORTS-1:0]                 offer_level;
-  port_mask_t  [   NUM_PORTS-1:0]                 early_candidate;
-  class_t      [   NUM_PORTS-1:0]                 late_class;
-  level_t      [   NUM_PORTS-1:0]                 late_level;
-  port_mask_t  [   NUM_PORTS-1:0]                 late_candidate;
+  logic        [   NUM_PORTS-1:0]                  offer_valid;
+  class_t      [   NUM_PORTS-1:0]                  offer_class;
+  level_t      [   NUM_PORTS-1:0]                  offer_level;
+  port_mask_t  [   NUM_PORTS-1:0]                  early_candidate;
+  class_t      [   NUM_PORTS-1:0]                  late_class;
+  level_t      [   NUM_PORTS-1:0]                  late_level;
+  port_mask_t  [   NUM_PORTS-1:0]                  late_candidate;
 
   // Grants, [output][input], and claims, [input][output]
-  port_mask_t  [   NUM_PORTS-1:0]                 early_grant;
-  port_mask_t  [   NUM_PORTS-1:0]                 late_grant;
-  port_mask_t  [   NUM_PORTS-1:0]                 early_claim;
-  port_mask_t  [   NUM_PORTS-1:0]                 late_claim;
+  port_mask_t  [   NUM_PORTS-1:0]                  early_grant;
+  port_mask_t  [   NUM_PORTS-1:0]                  late_grant;
+  port_mask_t  [   NUM_PORTS-1:0]                  early_claim;
+  port_mask_t  [   NUM_PORTS-1:0]                  late_claim;
+
+  // Buffer side per input, read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  class_mask_t [   NUM_PORTS-1:0]                  seen_head_valid;
+  ib_addr_t    [   NUM_PORTS-1:0][NUM_CLASSES-1:0] seen_head_addr;
+  port_mask_t  [   NUM_PORTS-1:0][NUM_CLASSES-1:0] seen_head_fanout;
+  port_mask_t  [   NUM_PORTS-1:0][NUM_CLASSES-1:0] seen_order_block;
+  port_mask_t  [   NUM_PORTS-1:0][NUM_CLASSES-1:0] seen_order_single;
+  logic        [   NUM_PORTS-1:0]                  seen_advance_valid;
+  class_t      [   NUM_PORTS-1:0]                  seen_advance_class;
+  logic        [   NUM_PORTS-1:0]                  seen_claim_valid;
+  class_t      [   NUM_PORTS-1:0]                  seen_claim_class;
+  port_mask_t  [   NUM_PORTS-1:0]                  seen_claim_outputs;
+  logic        [   NUM_PORTS-1:0]                  seen_claim_first;
+  logic        [   NUM_PORTS-1:0]                  seen_remove_valid;
+  class_t      [   NUM_PORTS-1:0]                  seen_remove_class;
+  port_mask_t  [   NUM_PORTS-1:0]                  seen_remove_outputs;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Shared pointers
-  port_t       [      LEVELS-1:0]                 pointer;
-  logic        [   NUM_PORTS-1:0]                 move_valid;
-  level_t      [   NUM_PORTS-1:0]                 move_level;
+  port_t       [      LEVELS-1:0]                  pointer;
+  logic        [   NUM_PORTS-1:0]                  move_valid;
+  level_t      [   NUM_PORTS-1:0]                  move_level;
 
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_bp
     assign bp_class[j] = bp[j].bp;
@@ -186,6 +204,21 @@ module mcq_mcast_sched
         .move_valid       (move_valid[i]),
         .move_level       (move_level[i])
     );
+
+    assign seen_head_valid[i]     = head[i].head_valid;
+    assign seen_head_addr[i]      = head[i].head_addr;
+    assign seen_head_fanout[i]    = head[i].head_fanout;
+    assign seen_order_block[i]    = head[i].order_block;
+    assign seen_order_single[i]   = head[i].order_single;
+    assign seen_advance_valid[i]  = head[i].advance_valid;
+    assign seen_advance_class[i]  = head[i].advance_class;
+    assign seen_claim_valid[i]    = head[i].claim_valid;
+    assign seen_claim_class[i]    = head[i].claim_class;
+    assign seen_claim_outputs[i]  = head[i].claim_outputs;
+    assign seen_claim_first[i]    = head[i].claim_first;
+    assign seen_remove_valid[i]   = head[i].remove_valid;
+    assign seen_remove_class[i]   = head[i].remove_class;
+    assign seen_remove_outputs[i] = head[i].remove_outputs;
 
     assign mcast.early_in_busy[i] = early_claim[i] != '0;
     assign mcast.late_in_busy[i]  = late_claim[i] != '0;

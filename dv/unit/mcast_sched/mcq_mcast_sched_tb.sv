@@ -220,6 +220,19 @@ module mcq_mcast_sched_tb;
         c = 0;
         if (queue[i][c].size() >= QUEUE_LIMIT) continue;
         fanout = port_mask_t'(1);
+      end else if (mode == "review3") begin
+        // Input 0 holds heads of two classes, input 3 one for output 2
+        if (!traffic_on || !chance(30)) continue;
+        if (i == 0) begin
+          c = chance(50) ? 1 : 2;
+          fanout = port_mask_t'(1) << c;
+        end else if (i == 3) begin
+          c = 0;
+          fanout = port_mask_t'(1) << 2;
+        end else begin
+          continue;
+        end
+        if (queue[i][c].size() >= QUEUE_LIMIT) continue;
       end else begin
         if (!traffic_on || !chance(20)) continue;
         c = pick(NUM_CLASSES);
@@ -512,7 +525,13 @@ module mcq_mcast_sched_tb;
   task automatic drive_requests();
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
-        if (mode == "share") begin
+        if (mode == "review3") begin
+          // Input 1 holds outputs 1 and 2 out of the early allocation and
+          // can take only one of them
+          req[i][j]       <= unicast_on && i == 1 && (j == 1 || j == 2);
+          req_class[i][j] <= '0;
+          req_level[i][j] <= level_t'(7);
+        end else if (mode == "share") begin
           req[i][j]       <= unicast_on && i == 0 && j == 0;
           req_class[i][j] <= '0;
           req_level[i][j] <= '0;
@@ -657,7 +676,13 @@ module mcq_mcast_sched_tb;
       end
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      class_level[c] = (mode == "share") ? '0 : level_t'(pick(4));
+      if (mode == "share") begin
+        class_level[c] = '0;
+      end else if (mode == "review3") begin
+        class_level[c] = (c == 1) ? level_t'(2) : (c == 2) ? level_t'(1) : '0;
+      end else begin
+        class_level[c] = level_t'(pick(4));
+      end
     end
     traffic_on   = 1'b1;
     unicast_on   = 1'b1;

@@ -25,6 +25,8 @@ MCAST_SCHED_FILES := \
 	rtl/sched/mcq_mcast_sched_grant.sv \
 	rtl/sched/mcq_mcast_sched_head.sv \
 	rtl/sched/mcq_mcast_sched.sv \
+	rtl/sched/mcq_mcast_sched_chk.sv \
+	rtl/sched/mcq_mcast_sched_bind.sv \
 	rtl/top/mcq_slot_timer.sv \
 	dv/unit/common/mcq_unit_random_pkg.sv \
 	dv/unit/mcast_sched/mcq_mcast_sched_tb.sv
@@ -46,3 +48,4 @@ $(eval $(call mcast_sched_test,8,clean,clean,10000,mcast_clean_8p))
 $(eval $(call mcast_sched_test,8,share_w1,share,4000,mcast_share_w1_8p,+weight=1))
 $(eval $(call mcast_sched_test,8,share_w3,share,4000,mcast_share_w3_8p,+weight=3))
 $(eval $(call mcast_sched_test,8,share_w0,share,4000,mcast_share_w0_8p,+weight=0))
+$(eval $(call mcast_sched_test,4,review3,review3,6000,mcast_review3_4p))

@@ -1,0 +1,395 @@
+// Assertions for mcq_mcast_sched. We track every head cell from the events
+// seen by the input buffer (load, claims, removals, move), record each
+// matching's offers at its early allocation, and recompute from those the
+// outputs each offer may take, independently of the scheduler's pipeline.
+module mcq_mcast_sched_chk
+  import mcq_pkg::*;
+#(
+    parameter int unsigned LATE_AFTER_EARLY = 11
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input class_mask_t                 class_enable,
+    input port_mask_t                  port_up,
+    input class_mask_t [NUM_PORTS-1:0] bp_class,
+
+    input logic   [MAX_INFLIGHT-1:0]                               hold_valid,
+    input logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold,
+    input class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_class,
+
+    // Engine side
+    input logic                        early_valid,
+    input logic       [INFLIGHT_W-1:0] early_slot,
+    input port_mask_t                  early_uc_request,
+    input level_t     [ NUM_PORTS-1:0] early_uc_level,
+    input port_mask_t                  early_in_busy,
+    input port_mask_t                  early_out_claim,
+    input port_t      [ NUM_PORTS-1:0] early_out_src,
+    input class_t     [ NUM_PORTS-1:0] early_out_class,
+    input logic                        late_valid,
+    input logic       [INFLIGHT_W-1:0] late_slot,
+    input port_mask_t                  late_in_free,
+    input port_mask_t                  late_out_free,
+    input port_mask_t                  late_in_busy,
+    input port_mask_t                  late_out_claim,
+    input port_t      [ NUM_PORTS-1:0] late_out_src,
+    input class_t     [ NUM_PORTS-1:0] late_out_class,
+
+    // Offers and grants, [output][input] for grants
+    input logic       [NUM_PORTS-1:0] offer_valid,
+    input class_t     [NUM_PORTS-1:0] offer_class,
+    input level_t     [NUM_PORTS-1:0] offer_level,
+    input level_t     [NUM_PORTS-1:0] late_level,
+    input port_mask_t [NUM_PORTS-1:0] early_grant,
+    input port_mask_t [NUM_PORTS-1:0] late_grant,
+
+    // Buffer side, per input
+    input class_mask_t [NUM_PORTS-1:0]                  head_valid,
+    input ib_addr_t    [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_addr,
+    input port_mask_t  [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_fanout,
+    input port_mask_t  [NUM_PORTS-1:0][NUM_CLASSES-1:0] order_block,
+    input port_mask_t  [NUM_PORTS-1:0][NUM_CLASSES-1:0] order_single,
+    input logic        [NUM_PORTS-1:0]                  advance_valid,
+    input class_t      [NUM_PORTS-1:0]                  advance_class,
+    input logic        [NUM_PORTS-1:0]                  claim_valid,
+    input class_t      [NUM_PORTS-1:0]                  claim_class,
+    input port_mask_t  [NUM_PORTS-1:0]                  claim_outputs,
+    input logic        [NUM_PORTS-1:0]                  claim_first,
+    input logic        [NUM_PORTS-1:0]                  remove_valid,
+    input class_t      [NUM_PORTS-1:0]                  remove_class,
+    input port_mask_t  [NUM_PORTS-1:0]                  remove_outputs
+);
+
+  // Head cells as the buffer sees them
+  class_mask_t [     NUM_PORTS-1:0]                                 cell_valid;
+  ib_addr_t    [     NUM_PORTS-1:0][NUM_CLASSES-1:0]                cell_addr;
+  port_mask_t  [     NUM_PORTS-1:0][NUM_CLASSES-1:0]                cell_fanout;
+  port_mask_t  [     NUM_PORTS-1:0][NUM_CLASSES-1:0]                cell_done;
+  port_mask_t  [     NUM_PORTS-1:0][NUM_CLASSES-1:0]                cell_residue;
+
+  // Masks as the scheduler's pipeline saw them one and two cycles ago
+  port_mask_t                                                       up_seen;
+  port_mask_t  [   NUM_CLASSES-1:0]                                 open_seen;
+  port_mask_t  [   NUM_CLASSES-1:0]                                 open_used;
+  port_mask_t  [     NUM_PORTS-1:0][NUM_CLASSES-1:0]                block_seen;
+  port_mask_t  [     NUM_PORTS-1:0][NUM_CLASSES-1:0]                block_used;
+  port_mask_t  [     NUM_PORTS-1:0][NUM_CLASSES-1:0]                single_seen;
+  port_mask_t  [     NUM_PORTS-1:0][NUM_CLASSES-1:0]                single_used;
+  logic        [  MAX_INFLIGHT-1:0]                                 hold_valid_used;
+  logic        [  MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] hold_used;
+  class_t      [  MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] hold_class_used;
+
+  // Offers recorded at the early allocation, per slot and input
+  logic        [  MAX_INFLIGHT-1:0][  NUM_PORTS-1:0]                record_valid;
+  class_t      [  MAX_INFLIGHT-1:0][  NUM_PORTS-1:0]                record_class;
+  ib_addr_t    [  MAX_INFLIGHT-1:0][  NUM_PORTS-1:0]                record_addr;
+  logic        [  MAX_INFLIGHT-1:0][  NUM_PORTS-1:0]                record_busy;
+
+  // Claims decided in the previous cycle, for claim_first
+  logic        [     NUM_PORTS-1:0]                                 decided;
+  logic        [     NUM_PORTS-1:0]                                 decided_first;
+
+  // Matching timing
+  logic        [LATE_AFTER_EARLY:1]                                 early_seen;
+  logic        [LATE_AFTER_EARLY:1][ INFLIGHT_W-1:0]                early_seen_slot;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        cell_residue[i][c] = cell_fanout[i][c] & ~cell_done[i][c];
+        if (claim_valid[i] && claim_class[i] == class_t'(c)) begin
+          cell_residue[i][c] = cell_residue[i][c] & ~claim_outputs[i];
+        end
+        if (remove_valid[i] && remove_class[i] == class_t'(c)) begin
+          cell_residue[i][c] = cell_residue[i][c] & ~remove_outputs[i];
+        end
+      end
+    end
+  end
+
+  // Events against the tracked head cells
+  logic claim_outside;
+  logic claim_twice;
+  logic remove_outside;
+  logic move_early;
+  logic event_without_head;
+
+  always_comb begin
+    claim_outside      = 1'b0;
+    claim_twice        = 1'b0;
+    remove_outside     = 1'b0;
+    move_early         = 1'b0;
+    event_without_head = 1'b0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (claim_valid[i]) begin
+        if (!cell_valid[i][claim_class[i]]) event_without_head = 1'b1;
+        if ((claim_outputs[i] & ~cell_fanout[i][claim_class[i]]) != '0) claim_outside = 1'b1;
+        if ((claim_outputs[i] & cell_done[i][claim_class[i]]) != '0) claim_twice = 1'b1;
+      end
+      if (remove_valid[i]) begin
+        if (!cell_valid[i][remove_class[i]]) event_without_head = 1'b1;
+        if ((remove_outputs[i] & ~(cell_fanout[i][remove_class[i]] &
+            ~cell_done[i][remove_class[i]])) != '0) begin
+          remove_outside = 1'b1;
+        end
+      end
+      if (advance_valid[i]) begin
+        if (!cell_valid[i][advance_class[i]]) event_without_head = 1'b1;
+        if (cell_residue[i][advance_class[i]] != '0) move_early = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cell_valid <= '0;
+    end else begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if (advance_valid[i] && advance_class[i] == class_t'(c)) begin
+            cell_valid[i][c] <= 1'b0;
+          end else if (head_valid[i][c] && !cell_valid[i][c]) begin
+            cell_valid[i][c]  <= 1'b1;
+            cell_addr[i][c]   <= head_addr[i][c];
+            cell_fanout[i][c] <= head_fanout[i][c];
+            cell_done[i][c]   <= '0;
+          end else begin
+            cell_done[i][c] <= cell_fanout[i][c] & ~cell_residue[i][c];
+          end
+        end
+      end
+    end
+  end
+
+  // Mask pipeline
+  always_ff @(posedge clk) begin
+    up_seen <= port_up;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        open_seen[c][j] <= class_enable[c] && !bp_class[j][c] && port_up[j];
+      end
+    end
+    open_used       <= open_seen;
+    block_seen      <= order_block;
+    block_used      <= block_seen;
+    single_seen     <= order_single;
+    single_used     <= single_seen;
+    hold_valid_used <= hold_valid;
+    hold_used       <= hold;
+    hold_class_used <= hold_class;
+  end
+
+  // Offer records
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_valid <= '0;
+    end else if (early_valid) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        record_valid[early_slot][i] <= offer_valid[i];
+        record_class[early_slot][i] <= offer_class[i];
+        record_addr[early_slot][i]  <= cell_addr[i][offer_class[i]];
+        record_busy[early_slot][i]  <= early_in_busy[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decided       <= '0;
+      decided_first <= '0;
+    end else begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        decided[i]       <= (early_valid && early_in_busy[i]) || (late_valid && late_in_busy[i]);
+        decided_first[i] <= early_valid || !record_busy[late_slot][i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      early_seen      <= '0;
+      early_seen_slot <= '0;
+    end else begin
+      early_seen      <= {early_seen[LATE_AFTER_EARLY-1:1], early_valid};
+      early_seen_slot <= {early_seen_slot[LATE_AFTER_EARLY-1:1], early_slot};
+    end
+  end
+
+  // What each offer may take. The early allocation reads the residue of
+  // this cycle and the masks the offer was chosen from, and never passes
+  // order_single. The late fill passes order_single behind a pair that an
+  // older matching has matched in the class of the offer.
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] early_may;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] late_may;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      class_t oc;
+      class_t lc;
+      logic   live;
+      oc = offer_class[i];
+      lc = record_class[late_slot][i];
+      live = record_valid[late_slot][i] && cell_valid[i][lc] &&
+          cell_addr[i][lc] == record_addr[late_slot][i];
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        logic held;
+        held = 1'b0;
+        for (int k = 0; k < MAX_INFLIGHT; k++) begin
+          logic [INFLIGHT_W-1:0] distance;
+          distance = late_slot - INFLIGHT_W'(k);
+          if ((distance == INFLIGHT_W'(1) || distance == INFLIGHT_W'(2)) && hold_valid_used[k] &&
+              hold_used[k][i][j] && hold_class_used[k][i][j] == lc) begin
+            held = 1'b1;
+          end
+        end
+        early_may[i][j] = offer_valid[i] && cell_valid[i][oc] && cell_residue[i][oc][j] &&
+            open_used[oc][j] && !block_used[i][oc][j] && !single_used[i][oc][j] && up_seen[j];
+        late_may[i][j] = live && cell_residue[i][lc][j] && open_used[lc][j] &&
+            !block_used[i][lc][j] && (!single_used[i][lc][j] || held) && up_seen[j] &&
+            (late_in_free[i] || record_busy[late_slot][i]) && late_out_free[j];
+      end
+    end
+  end
+
+  // Grants against what each offer may take
+  logic early_beyond;
+  logic early_idle;
+  logic early_level_low;
+  logic late_beyond;
+  logic late_idle;
+  logic late_level_low;
+  logic views_differ;
+
+  always_comb begin
+    early_beyond    = 1'b0;
+    early_idle      = 1'b0;
+    early_level_low = 1'b0;
+    late_beyond     = 1'b0;
+    late_idle       = 1'b0;
+    late_level_low  = 1'b0;
+    views_differ    = 1'b0;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      logic   early_any;
+      logic   late_any;
+      level_t early_top;
+      level_t late_top;
+      early_any = 1'b0;
+      late_any  = 1'b0;
+      early_top = '0;
+      late_top  = '0;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (early_may[i][j]) begin
+          if (!early_any || offer_level[i] > early_top) early_top = offer_level[i];
+          early_any = 1'b1;
+        end
+        if (late_may[i][j]) begin
+          if (!late_any || late_level[i] > late_top) late_top = late_level[i];
+          late_any = 1'b1;
+        end
+      end
+      if ($countones(early_grant[j]) > 1 || $countones(late_grant[j]) > 1) views_differ = 1'b1;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (early_valid && early_grant[j][i]) begin
+          if (!early_may[i][j]) early_beyond = 1'b1;
+          if (offer_level[i] != early_top) early_level_low = 1'b1;
+          if (early_out_src[j] != port_t'(i) || early_out_class[j] != offer_class[i] ||
+              !early_in_busy[i] || !early_out_claim[j]) begin
+            views_differ = 1'b1;
+          end
+        end
+        if (late_valid && late_grant[j][i]) begin
+          if (!late_may[i][j]) late_beyond = 1'b1;
+          if (late_level[i] != late_top) late_level_low = 1'b1;
+          if (late_out_src[j] != port_t'(i) || late_out_class[j] != record_class[late_slot][i] ||
+              !late_in_busy[i] || !late_out_claim[j]) begin
+            views_differ = 1'b1;
+          end
+        end
+      end
+      if (early_valid && early_any && early_grant[j] == '0 &&
+          !(early_uc_request[j] && early_uc_level[j] >= early_top)) begin
+        early_idle = 1'b1;
+      end
+      if (late_valid && late_any && late_grant[j] == '0) begin
+        late_idle = 1'b1;
+      end
+    end
+  end
+
+  // Claim references
+  logic first_wrong;
+
+  always_comb begin
+    first_wrong = 1'b0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (claim_valid[i] != decided[i] || (claim_valid[i] && claim_first[i] != decided_first[i]))
+      begin
+        first_wrong = 1'b1;
+      end
+    end
+  end
+
+  late_after_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    late_valid == early_seen[LATE_AFTER_EARLY] &&
+    (!late_valid || late_slot == early_seen_slot[LATE_AFTER_EARLY]))
+  else
+    $error(
+        "mcq_mcast_sched: late fill not %0d cycles after its early allocation", LATE_AFTER_EARLY
+    );
+
+  stages_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(early_valid && late_valid))
+  else $error("mcq_mcast_sched: early allocation and late fill in one cycle");
+
+  claim_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !claim_twice)
+  else $error("mcq_mcast_sched: an output claimed twice for one cell");
+
+  claim_in_residue :
+  assert property (@(posedge clk) disable iff (!rst_n) !claim_outside && !remove_outside)
+  else $error("mcq_mcast_sched: a claim or removal outside the cell's residue");
+
+  events_on_head :
+  assert property (@(posedge clk) disable iff (!rst_n) !event_without_head)
+  else $error("mcq_mcast_sched: claim, removal or head move for a class without a head");
+
+  move_when_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !move_early)
+  else $error("mcq_mcast_sched: head moved with outputs left in its residue");
+
+  early_visible :
+  assert property (@(posedge clk) disable iff (!rst_n) !early_beyond && !early_level_low)
+  else
+    $error(
+        "mcq_mcast_sched: early grant of an output the offer may not take, or below the top level"
+    );
+
+  early_no_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !early_idle)
+  else
+    $error(
+        "mcq_mcast_sched: output left out of the early allocation without a unicast request above"
+    );
+
+  late_visible :
+  assert property (@(posedge clk) disable iff (!rst_n) !late_beyond && !late_level_low)
+  else
+    $error(
+        "mcq_mcast_sched: late grant of an output the offer may not take, or below the top level"
+    );
+
+  late_maximal :
+  assert property (@(posedge clk) disable iff (!rst_n) !late_idle)
+  else $error("mcq_mcast_sched: free output left beside a visible offer after the late fill");
+
+  grants_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) !views_differ)
+  else $error("mcq_mcast_sched: grants and the claims sent to the engine differ");
+
+  claim_references :
+  assert property (@(posedge clk) disable iff (!rst_n) !first_wrong)
+  else $error("mcq_mcast_sched: claim or claim_first to the buffer differs from the grants");
+
+endmodule
