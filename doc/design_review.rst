@@ -49,7 +49,10 @@ that the covering test is not in place yet.
      - high
      - Each input offers exactly one multicast cell per matching, fixed at
        the snapshot.
-     - Not in place: multicast is not built yet.
+     - Unit test ``mcast_sched_review3_p4`` (input 0 holds heads of two
+       classes, outputs left to the late fill), with the checker assertions
+       ``late_maximal`` and ``late_visible`` of ``mcq_mcast_sched_chk`` in
+       every multicast unit test. No formal proof at four ports yet.
    * - 4
      - A multicast cell fully claimed in the early allocation left the head,
        its reference count reached zero and its buffer was reused before the
@@ -66,8 +69,12 @@ that the covering test is not in place yet.
      - high
      - Early allocation and late fill run in cycles of opposite parity, and
        an assertion checks each cell and output is claimed once.
-     - Not in place: multicast is not built yet. The engine keeps both
-       stages on opposite parities.
+     - Assertion ``claim_once`` of ``mcq_mcast_sched_chk`` and the bench's
+       own claim-once check in every ``mcast_sched_*`` unit test. Opposite
+       parity alone is not enough, because the offer is read from the
+       residue one cycle before the early allocation. Claims of the previous
+       cycle are masked out, and a copy of the scheduler without that mask
+       fails ``mcast_sched_random_p8``.
    * - 6
      - After a disable and enable, or either reset, the ingress advertised
        credits while the sender still held its old ones, so lossless cells

@@ -376,6 +376,48 @@ were stored, lossless credits are returned to other inputs' senders for their
 discarded cells, and ``PORT_STATUS`` reports the port disabled. Enabling the
 port starts it empty.
 
+Multicast
+---------
+
+A multicast cell is sent once to every output of its fanout that is up. Its
+copies need not leave together: the scheduler takes the outputs that are free
+and not back-pressured in the class, and the rest follow in later matchings,
+so a back-pressured output never holds up the copies to the others. A cell
+leaves its multicast queue, and the next cell of the queue can be scheduled,
+only once a copy has been scheduled for every output it still names.
+
+An output of the fanout that is down when the cell reaches the head of its
+queue, or that goes down before its copy is scheduled, gets no copy. The
+missing copy is counted once in ``FLUSH_DROPS`` of the input and class. A
+port that comes up again while the cell waits does not get the copy back.
+
+Multicast against unicast
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In every matching each output chooses between the multicast cells that may
+use it and the unicast requests for it by fabric priority (``LEVEL`` of the
+class). A multicast cell of a higher level always takes the output and one of
+a lower level never does. An output that no unicast cell takes in a
+matching is given to a multicast cell that may use it, if the input of that
+cell sends no unicast cell in the same matching.
+
+At equal level a weighted turn decides, kept per output. We call a matching
+contested at output ``j`` when, at its start, ``j`` has a unicast request of
+level ``L`` and a multicast cell whose highest level is ``L`` may take ``j``.
+Of every ``MCAST_WEIGHT + 1`` contested matchings at ``j``, multicast wins
+the first ``MCAST_WEIGHT`` and unicast the last, in strict rotation from
+reset. A weight of 0 gives every contested matching to unicast, so equal-level
+multicast then reaches ``j`` only through matchings in which unicast leaves
+it free. Lowering the weight below the current count of the rotation gives
+the next contested matching to unicast and restarts the rotation.
+
+The turn is measured at the pins like this. Input 0 sends unicast cells to
+output 0 and inputs 1 to 7 send multicast cells whose fanout is output 0
+alone, all in one class, both backlogged. Output 0 then sends a multicast
+share of ``MCAST_WEIGHT / (MCAST_WEIGHT + 1)`` of its cells: 1/2 for weight 1,
+3/4 for weight 3, and none for weight 0 while the unicast backlog lasts. The
+share is counted over the cells sent while both sources are backlogged.
+
 Ordering
 --------
 
