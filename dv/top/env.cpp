@@ -402,6 +402,7 @@ std::vector<Env::CounterCheck> Env::expected_counters(bool exact_tx) {
                     if (!exact_tx) slack = down[p].cut_cells();
                 }
                 if (k == reg::kCongestionDrops) want = scoreboard.missing[p][c];
+                if (k == reg::kFlushDrops) want += scoreboard.flushed[p][c];
                 std::ostringstream name;
                 name << "port " << p << " class " << c << " counter " << k;
                 list.push_back({reg::class_counter(p, c, k), want, slack, name.str()});

@@ -5,8 +5,9 @@
 namespace mcq {
 
 Scoreboard::Scoreboard(int ports, ErrorSink errors)
-    : missing(ports), delivered(ports), ports_(ports), errors_(std::move(errors)) {
+    : missing(ports), flushed(ports), delivered(ports), ports_(ports), errors_(std::move(errors)) {
     for (auto& row : missing) row.fill(0);
+    for (auto& row : flushed) row.fill(0);
     for (auto& row : delivered) row.fill(0);
 }
 
@@ -16,7 +17,9 @@ void Scoreboard::expect(const Expected& cell) {
     index_[index_key(cell.key, cell.dest)] = flow;
     if (cell.mcast) {
         ++mcast_expected;
-        if (mcast_[cell.key].expected++ == 0) ++mcast_cells;
+        McastCopies& copies = mcast_[cell.key];
+        copies.flushed = cell.flushed;
+        if (copies.expected++ == 0) ++mcast_cells;
     }
     if (on_expect) on_expect(cell);
 }
@@ -98,7 +101,8 @@ void Scoreboard::deliver(const ReceivedCell& rx) {
     if (cell.mcast) {
         ++mcast_delivered;
         McastCopies& copies = mcast_[key];
-        ++copies.delivered;
+        // An admitted cell drops its copies for ports that were down
+        if (copies.delivered++ == 0) flushed[cell.src][cell.cls] += static_cast<uint64_t>(copies.flushed);
         if (copies.missing > 0 && !cell.loose) {
             std::ostringstream msg;
             msg << where.str() << ": multicast copy delivered after " << copies.missing
@@ -147,6 +151,7 @@ std::string Scoreboard::pending_summary(size_t max_flows) const {
 
 void Scoreboard::reset_counts() {
     for (auto& row : missing) row.fill(0);
+    for (auto& row : flushed) row.fill(0);
     for (auto& row : delivered) row.fill(0);
 }
 

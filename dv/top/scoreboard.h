@@ -22,6 +22,7 @@ struct Expected {
     bool lossy = false;
     bool mcast = false;
     bool loose = false;  // may be lost without a count (core reset)
+    int flushed = 0;     // fanout ports that were down, which get no copy
     CellWords words{};
     uint64_t gen_cycle = 0;
     uint64_t arrival = 0;
@@ -53,6 +54,8 @@ public:
 
     // Lossy cells that never left, by input and class
     std::vector<std::array<uint64_t, kNumClasses>> missing;
+    // Copies of admitted multicast cells for fanout ports that were down, by input and class
+    std::vector<std::array<uint64_t, kNumClasses>> flushed;
     // Cells received, by output and class
     std::vector<std::array<uint64_t, kNumClasses>> delivered;
     uint64_t total_delivered = 0;
@@ -74,6 +77,7 @@ private:
         int expected = 0;
         int delivered = 0;
         int missing = 0;
+        int flushed = 0;
     };
     void mcast_settle(uint64_t key);
 

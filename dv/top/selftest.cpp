@@ -335,6 +335,10 @@ void check_multicast(Checker& t) {
     m.whole(1, wide, 0x7F);
     t.check(m.scoreboard.pending() == 2, "model: multicast copies only to ports that are up");
     t.check(m.model.owed[1][0] == 1, "model: one lossless credit per multicast cell, not per copy");
+    m.scoreboard.deliver({2, 0, wide.words, 100});
+    m.scoreboard.deliver({5, 0, wide.words, 104});
+    t.check(m.scoreboard.pending() == 0 && m.scoreboard.flushed[1][0] == 1,
+            "scoreboard: the copy for a port that is down is one flush drop, a port that does not exist none");
     m.whole(1, mcast(1, (1u << 7) | (1u << 12), 1), 0x7F);
     t.check(m.model.predicted.per_class[1][1][reg::kNodestDrops] == 1, "model: fanout with no port up is dropped");
     t.check(m.errors.empty(), "model: no errors in the multicast streams");

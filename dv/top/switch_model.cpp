@@ -126,6 +126,7 @@ void SwitchModel::complete_cell(int port, uint64_t cycle) {
         return;
     }
     const uint32_t copies = copy_mask(header.fanout, f.up_mask);
+    cell.flushed = __builtin_popcount(copy_mask(header.fanout, ~f.up_mask));
     for (int out = 0; out < ports_; ++out) {
         if (!((copies >> out) & 1)) continue;
         cell.dest = out;
