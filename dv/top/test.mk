@@ -66,7 +66,7 @@ $(eval $(call mcq_top_test,mcast_order_pairs,top8,+seed=mcast_order_pairs +round
 $(eval $(call mcq_top_test,mcast_lossless_backpressure,top8,+seed=mcast_lossless_backpressure))
 $(eval $(call mcq_top_test,review_mcast_order,top32,+seed=review_mcast_order +trials=2))
 $(eval $(call mcq_top_test,review_mcast_order8,top8,+seed=review_mcast_order8 +trials=4))
-$(eval $(call mcq_top_test,mcast_weight,top8,+seed=mcast_weight +weights=1:3))
+$(eval $(call mcq_top_test,mcast_weight,top8,+seed=mcast_weight +weights=0:1:3))
 $(eval $(call mcq_top_test,review_mcast_alternate,top8,+seed=review_mcast_alternate +load=0.95 +slots=2500))
 
 # Shortened performance runs (2,000 slots)

@@ -275,10 +275,9 @@ void test_mcast_order_pairs(Env& env, const TestArgs& args) {
         const uint64_t m2 = env.make_mcast(input, (1u << 5) | (1u << 6), 0);
         const uint64_t u = env.make_cell(input, 5, 0);
         env.run(1200);
-        std::printf("INFO round %d case M1 M2 U: while output 3 is blocked, M2 %s, U %s\n", round,
-                    times.seen(m2, 5) ? "left" : "waits", times.seen(u, 5) ? "left" : "waits");
-        if (times.seen(u, 5))
-            env.require(times.seen(m2, 5) && times.at(m2, 5) < times.at(u, 5), "U left before M2 at output 5");
+        // M2 leaves its queue only after M1, and U waits for M2
+        env.require(!times.seen(m2, 5) && !times.seen(m2, 6), "M2 left while M1 ahead of it was blocked");
+        env.require(!times.seen(u, 5), "U left while M2 ahead of it waited");
         release_outputs(env, {3});
         env.drain(40000, 300);
         env.require(times.seen(m1, 3) && times.seen(m2, 5) && times.seen(m2, 6) && times.seen(u, 5),
@@ -329,10 +328,12 @@ void test_review_mcast_order(Env& env, const TestArgs& args) {
         if (!env.run_until([&] { return env.up[input].idle(); }, 4000))
             throw TestFailure("row 13 cells never left the sender");
         env.run(300);
+        // M1 and M2 wait behind M0 in their queue, and every U waits for M1
         size_t early = 0;
-        for (int o : many) early += times.seen(m1, o) + times.seen(m2, o);
-        for (uint64_t key : unicast) early += times.seen(key, many[0]) ? 1 : 0;
-        std::printf("INFO trial %d: %zu copies of M1 and M2 left while output 1 was blocked\n", t, early);
+        for (size_t k = 0; k < many.size(); ++k)
+            early += times.seen(m1, many[k]) + times.seen(m2, many[k]) + times.seen(unicast[k], many[k]);
+        if (early) env.error("trial " + std::to_string(t) + ": " + std::to_string(early) +
+                             " cells left while M0 ahead of them was blocked");
         release_outputs(env, {1});
         env.drain(40000, 300);
 
@@ -469,26 +470,28 @@ void test_mcast_lossless_backpressure(Env& env, const TestArgs& args) {
     report(env, "mcast_lossless_backpressure");
 }
 
-// Unicast and multicast of one level saturate one output: the multicast share
-// follows SCHED_CTRL.MCAST_WEIGHT
+// Input 0 sends unicast cells to output 0 and the other inputs multicast cells
+// for output 0 alone, in one class and backlogged: the multicast share of
+// output 0 is MCAST_WEIGHT / (MCAST_WEIGHT + 1)
 void test_mcast_weight(Env& env, const TestArgs& args) {
-    const uint64_t window = args.number("window", 8000);
+    const uint64_t window = args.number("window", 5000);
+    const double tolerance = args.real("tolerance", 0.02);
     std::vector<int> weights;
     {
-        std::istringstream list(args.text("weights", "1:3"));
+        std::istringstream list(args.text("weights", "0:1:3"));
         std::string item;
         while (std::getline(list, item, ':')) weights.push_back(std::stoi(item));
     }
     directed_setup(env, 256, 128, 32);
-    const int output = 0, unicast_input = 1, mcast_input = 2;
-    const uint32_t fanout = (1u << output) | (1u << 3);
+    const int output = 0, unicast_input = 0;
+    const std::vector<int> mcast_inputs = port_range(1, env.ports - 1);
 
     for (int weight : weights) {
         env.config.mcast_weight = weight;
         env.write(reg::kSchedCtrl, (env.config.starter_qps ? 1u : 0u) |
                                        (static_cast<uint32_t>(env.config.iter_budget) << 4) |
                                        (static_cast<uint32_t>(weight) << 8));
-        const uint64_t start = env.cycle + 3000;
+        const uint64_t start = env.cycle + 2000;
         const uint64_t end = start + window;
         uint64_t unicast = 0, mcast = 0;
         env.scoreboard.on_delivered = [&](const Expected& cell, uint64_t first) {
@@ -498,7 +501,8 @@ void test_mcast_weight(Env& env, const TestArgs& args) {
         env.on_cycle.push_back([&] {
             if (env.cycle >= end) return;
             if (env.up[unicast_input].backlog() < 4) env.make_cell(unicast_input, output, 0);
-            if (env.up[mcast_input].backlog() < 4) env.make_mcast(mcast_input, fanout, 0);
+            for (int i : mcast_inputs)
+                if (env.up[i].backlog() < 2) env.make_mcast(i, 1u << output, 0);
         });
         env.run(end - env.cycle);
         env.on_cycle.clear();
@@ -509,9 +513,12 @@ void test_mcast_weight(Env& env, const TestArgs& args) {
         const double want = weight / (weight + 1.0);
         std::printf("MEASURE mcast_weight: MCAST_WEIGHT %d, output %d sent %.0f cells in %llu cycles, multicast share %.4f, expected %.4f\n",
                     weight, output, total, static_cast<unsigned long long>(window), share, want);
-        env.require(total >= 0.97 * window * 1.0 / env.slot(output), "output not saturated");
-        env.require(std::fabs(share - want) <= 0.03,
-                    "multicast share off MCAST_WEIGHT / (MCAST_WEIGHT + 1) at weight " + std::to_string(weight));
+        env.require(total >= 0.97 * window / env.slot(output), "output not saturated");
+        if (weight == 0)
+            env.require(mcast == 0, "multicast cells took output 0 from backlogged unicast at weight 0");
+        else
+            env.require(std::fabs(share - want) <= tolerance,
+                        "multicast share off MCAST_WEIGHT / (MCAST_WEIGHT + 1) at weight " + std::to_string(weight));
         env.drain(100000, 300);
     }
     finish_all(env);
