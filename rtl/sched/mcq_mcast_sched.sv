@@ -166,7 +166,7 @@ module mcq_mcast_sched
       assign hold_class_row[k] = hold_class[k][i];
     end
 
-    for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
+    for (genvar j = 0; j < NUM_PORTS; j++) begin : g_claim
       assign early_claim[i][j] = early_grant[j][i];
       assign late_claim[i][j]  = late_grant[j][i];
     end
@@ -229,7 +229,7 @@ module mcq_mcast_sched
     port_mask_t early_request;
     port_mask_t late_request;
 
-    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_input
+    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_request
       assign early_request[i] = mcast.early_valid && early_candidate[i][j];
       assign late_request[i]  = mcast.late_valid && mcast.late_out_free[j] && late_candidate[i][j];
     end
@@ -278,7 +278,7 @@ module mcq_mcast_sched
     port_mask_t first;
     port_t      first_port;
 
-    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_input
+    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_move
       assign moved[i] = move_valid[i] && move_level[i] == level_t'(l);
     end
 
