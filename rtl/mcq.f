@@ -28,9 +28,11 @@ rtl/ingress/mcq_admission.sv
 rtl/ingress/mcq_header_crc.sv
 rtl/ingress/mcq_ingress_buffer.sv
 rtl/ingress/mcq_ingress_buffer_alloc.sv
+rtl/ingress/mcq_ingress_buffer_mcast.sv
 rtl/ingress/mcq_ingress_buffer_queue.sv
 rtl/ingress/mcq_ingress_buffer_read.sv
 rtl/ingress/mcq_ingress_buffer_write.sv
+rtl/ingress/mcq_ingress_order.sv
 rtl/ingress/mcq_ingress_port.sv
 rtl/sched/mcq_match_arbiter.sv
 rtl/sched/mcq_match_complete.sv

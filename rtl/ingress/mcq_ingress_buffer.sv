@@ -1,8 +1,9 @@
 // Input buffer manager of one port. Four one-port banks hold beat b of every
 // cell in bank b, and in each cycle the two planes' read-outs use two banks of
 // the phase's parity while the write path uses a bank of the other parity.
-// The write path, the allocator, the queue descriptors and the read-out are
-// separate modules joined here.
+// The write path, the allocator, the queue descriptors, the multicast heads,
+// the order between unicast and multicast, and the read-out are separate
+// modules joined here.
 module mcq_ingress_buffer
   import mcq_pkg::*;
   import mcq_ingress_buffer_pkg::*;
@@ -20,6 +21,7 @@ module mcq_ingress_buffer
           mcq_admit_if.buffer       admit,
           mcq_issue_if.sink         issue,
           mcq_sched_count_if.buffer count,
+          mcq_mcast_head_if.buffer  mcast_head,
           mcq_beat_if.src           readout,
           mcq_event_if.buffer_unit  events
 );
@@ -27,45 +29,84 @@ module mcq_ingress_buffer
   localparam int unsigned EVENT_W = 3;
 
   // Allocation
-  logic                                          alloc_ready;
-  ib_addr_t                                      alloc_addr;
-  logic                                          alloc_take;
-  logic                                          first_use;
-  logic                                          recycle_valid;
-  ib_addr_t                                      recycle_addr;
-  logic                                          free_valid;
-  ib_addr_t                                      free_addr;
-  class_t                                        free_class;
-  cell_attr_t                                    free_attr;
+  logic                                            alloc_ready;
+  ib_addr_t                                        alloc_addr;
+  logic                                            alloc_take;
+  logic                                            first_use;
+  logic                                            recycle_valid;
+  ib_addr_t                                        recycle_addr;
+  logic                                            free_valid;
+  ib_addr_t                                        free_addr;
+  class_t                                          free_class;
+  cell_attr_t                                      free_attr;
 
   // Write path
-  cell_attr_t                                    verdict_attr;
-  logic                                          write_valid;
-  logic       [     BEAT_W-1:0]                  write_bank;
-  ib_addr_t                                      write_addr;
-  logic       [BEAT_CODE_W-1:0]                  write_data;
-  logic                                          commit_valid;
-  commit_t                                       commit;
+  cell_attr_t                                      verdict_attr;
+  logic                                            write_valid;
+  logic         [     BEAT_W-1:0]                  write_bank;
+  ib_addr_t                                        write_addr;
+  logic         [BEAT_CODE_W-1:0]                  write_data;
+  logic                                            commit_valid;
+  commit_t                                         commit;
 
   // Dequeue and read-out
-  logic                                          deq_valid;
-  logic                                          deq_plane;
-  ib_addr_t                                      deq_addr;
-  class_t                                        deq_class;
-  cell_attr_t                                    deq_attr;
-  logic       [      BEATS-1:0]                  read_en;
-  ib_addr_t   [      BEATS-1:0]                  read_addr;
-  logic       [      BEATS-1:0][BEAT_CODE_W-1:0] read_data;
+  logic                                            deq_valid;
+  logic                                            deq_plane;
+  ib_addr_t                                        deq_addr;
+  class_t                                          deq_class;
+  cell_attr_t                                      deq_attr;
+  logic                                            deq_mcast;
+  ref_index_t                                      deq_entry;
+  logic         [      BEATS-1:0]                  read_en;
+  ib_addr_t     [      BEATS-1:0]                  read_addr;
+  logic         [      BEATS-1:0][BEAT_CODE_W-1:0] read_data;
+
+  // Unicast and multicast frees
+  logic                                            unicast_free_valid;
+  ib_addr_t                                        unicast_free_addr;
+  class_t                                          unicast_free_class;
+  cell_attr_t                                      unicast_free_attr;
+  logic                                            mcast_free_valid;
+  ib_addr_t                                        mcast_free_addr;
+  class_t                                          mcast_free_class;
+  cell_attr_t                                      mcast_free_attr;
+  logic                                            done_valid;
+  ref_index_t                                      done_entry;
+
+  // Order mechanism
+  logic                                            order_enqueue_valid;
+  commit_t                                         order_enqueue;
+  barrier_t                                        order_barrier;
+  logic                                            order_dequeue_valid;
+  voq_t                                            order_dequeue_voq;
+  len_t         [    NUM_VOQ-1:0]                  voq_len;
+  logic                                            walk_read_valid;
+  ib_addr_t                                        walk_read_addr;
+  logic                                            walk_link_used;
+  ib_addr_t                                        link_next;
+  link_fields_t                                    link_fields;
+
+  // Multicast heads
+  len_t         [    NUM_MCQ-1:0]                  mcast_len;
+  logic                                            pop_request;
+  ib_addr_t                                        pop_addr;
+  logic                                            pop_grant;
+  logic                                            pop_link_used;
+  logic                                            mcast_tag_clear_valid;
+  ib_addr_t                                        mcast_tag_clear_addr;
+  issue_in_t                                       issue_sel;
+  logic                                            mcast_issue;
+  ref_index_t                                      issue_entry;
 
   // Errors
-  logic                                          free_list_corrected;
-  logic                                          free_list_uncorrected;
-  logic                                          link_corrected;
-  logic                                          link_uncorrected;
-  logic                                          ecc_corrected;
-  logic                                          ecc_uncorrected;
-  logic       [    EVENT_W-1:0]                  ptr_corrected_pending;
-  logic       [    EVENT_W-1:0]                  ptr_uncorrected_pending;
+  logic                                            free_list_corrected;
+  logic                                            free_list_uncorrected;
+  logic                                            link_corrected;
+  logic                                            link_uncorrected;
+  logic                                            ecc_corrected;
+  logic                                            ecc_uncorrected;
+  logic         [    EVENT_W-1:0]                  ptr_corrected_pending;
+  logic         [    EVENT_W-1:0]                  ptr_uncorrected_pending;
 
   assign verdict_attr.lossless = admit.verdict_lossless;
   assign verdict_attr.credit   = admit.verdict_credit;
@@ -111,26 +152,115 @@ module mcq_ingress_buffer
   );
 
   mcq_ingress_buffer_queue u_queue (
+      .clk                  (clk),
+      .port_id              (port_id),
+      .rst_n                (rst_n),
+      .issue                (issue),
+      .commit_valid         (commit_valid),
+      .commit               (commit),
+      .tag_clear_valid      (first_use),
+      .tag_clear_addr       (alloc_addr),
+      .lookup_queue         (admit.lookup_queue),
+      .lookup_len           (admit.lookup_len),
+      .enqueue_valid        (admit.commit_valid),
+      .enqueue_class        (admit.commit_class),
+      .order_enqueue_valid  (order_enqueue_valid),
+      .order_enqueue        (order_enqueue),
+      .order_barrier        (order_barrier),
+      .order_dequeue_valid  (order_dequeue_valid),
+      .order_dequeue_voq    (order_dequeue_voq),
+      .voq_len              (voq_len),
+      .walk_read_valid      (walk_read_valid),
+      .walk_read_addr       (walk_read_addr),
+      .walk_link_used       (walk_link_used),
+      .mcast_len            (mcast_len),
+      .pop_request          (pop_request),
+      .pop_addr             (pop_addr),
+      .pop_grant            (pop_grant),
+      .pop_link_used        (pop_link_used),
+      .mcast_tag_clear_valid(mcast_tag_clear_valid),
+      .mcast_tag_clear_addr (mcast_tag_clear_addr),
+      .issue_addr           (mcast_head.issue_addr),
+      .issue_entry          (issue_entry),
+      .link_next            (link_next),
+      .link_fields          (link_fields),
+      .deq_valid            (deq_valid),
+      .deq_plane            (deq_plane),
+      .deq_addr             (deq_addr),
+      .deq_class            (deq_class),
+      .deq_mcast            (deq_mcast),
+      .deq_entry            (deq_entry),
+      .deq_attr             (deq_attr),
+      .ptr_corrected        (link_corrected),
+      .ptr_uncorrected      (link_uncorrected)
+  );
+
+  mcq_ingress_order u_order (
       .clk            (clk),
-      .port_id        (port_id),
       .rst_n          (rst_n),
-      .issue          (issue),
+      .enqueue_valid  (order_enqueue_valid),
+      .enqueue_mcast  (order_enqueue.mcast),
+      .enqueue_voq    (voq_t'(order_enqueue.queue_index)),
+      .enqueue_class  (order_enqueue.tclass),
+      .enqueue_fanout (order_enqueue.fanout),
+      .enqueue_addr   (order_enqueue.addr),
+      .enqueue_barrier(order_barrier),
       .commit_valid   (commit_valid),
-      .commit         (commit),
-      .tag_clear_valid(first_use),
-      .tag_clear_addr (alloc_addr),
-      .lookup_queue   (admit.lookup_queue),
-      .lookup_len     (admit.lookup_len),
-      .enqueue_valid  (admit.commit_valid),
-      .enqueue_class  (admit.commit_class),
-      .deq_valid      (deq_valid),
-      .deq_plane      (deq_plane),
-      .deq_addr       (deq_addr),
-      .deq_class      (deq_class),
-      .deq_attr       (deq_attr),
-      .count          (count),
-      .ptr_corrected  (link_corrected),
-      .ptr_uncorrected(link_uncorrected)
+      .dequeue_valid  (order_dequeue_valid),
+      .dequeue_voq    (order_dequeue_voq),
+      .voq_len        (voq_len),
+      .pop_waiting    (pop_request || mcast_head.advance_valid),
+      .walk_read_valid(walk_read_valid),
+      .walk_read_addr (walk_read_addr),
+      .walk_link_used (walk_link_used),
+      .link_next      (link_next),
+      .link_fields    (link_fields),
+      .claim_valid    (mcast_head.claim_valid),
+      .claim_class    (mcast_head.claim_class),
+      .claim_outputs  (mcast_head.claim_outputs),
+      .remove_valid   (mcast_head.remove_valid),
+      .remove_class   (mcast_head.remove_class),
+      .remove_outputs (mcast_head.remove_outputs),
+      .order_block    (mcast_head.order_block),
+      .order_single   (mcast_head.order_single),
+      .count          (count)
+  );
+
+  assign issue_sel   = issue.by_input[port_id];
+  assign mcast_issue = issue.valid && issue_sel.valid && issue_sel.mcast;
+
+  mcq_ingress_buffer_mcast u_mcast (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enqueue_valid  (order_enqueue_valid),
+      .enqueue        (order_enqueue),
+      .mcast_len      (mcast_len),
+      .head_valid     (mcast_head.head_valid),
+      .head_addr      (mcast_head.head_addr),
+      .head_fanout    (mcast_head.head_fanout),
+      .advance_valid  (mcast_head.advance_valid),
+      .advance_class  (mcast_head.advance_class),
+      .claim_valid    (mcast_head.claim_valid),
+      .claim_class    (mcast_head.claim_class),
+      .claim_first    (mcast_head.claim_first),
+      .pop_request    (pop_request),
+      .pop_addr       (pop_addr),
+      .pop_grant      (pop_grant),
+      .pop_link_used  (pop_link_used),
+      .link_next      (link_next),
+      .link_fields    (link_fields),
+      .tag_clear_valid(mcast_tag_clear_valid),
+      .tag_clear_addr (mcast_tag_clear_addr),
+      .issue_valid    (mcast_issue),
+      .issue_addr     (mcast_head.issue_addr),
+      .issue_entry    (issue_entry),
+      .done_valid     (done_valid),
+      .done_entry     (done_entry),
+      .free_busy      (unicast_free_valid),
+      .free_valid     (mcast_free_valid),
+      .free_addr      (mcast_free_addr),
+      .free_class     (mcast_free_class),
+      .free_attr      (mcast_free_attr)
   );
 
   mcq_ingress_buffer_read u_read (
@@ -140,18 +270,27 @@ module mcq_ingress_buffer
       .deq_plane      (deq_plane),
       .deq_addr       (deq_addr),
       .deq_class      (deq_class),
+      .deq_mcast      (deq_mcast),
+      .deq_entry      (deq_entry),
       .deq_attr       (deq_attr),
       .read_en        (read_en),
       .read_addr      (read_addr),
       .read_data      (read_data),
       .readout        (readout),
-      .free_valid     (free_valid),
-      .free_addr      (free_addr),
-      .free_class     (free_class),
-      .free_attr      (free_attr),
+      .free_valid     (unicast_free_valid),
+      .free_addr      (unicast_free_addr),
+      .free_class     (unicast_free_class),
+      .free_attr      (unicast_free_attr),
+      .done_valid     (done_valid),
+      .done_entry     (done_entry),
       .ecc_corrected  (ecc_corrected),
       .ecc_uncorrected(ecc_uncorrected)
   );
+
+  assign free_valid          = unicast_free_valid || mcast_free_valid;
+  assign free_addr           = unicast_free_valid ? unicast_free_addr : mcast_free_addr;
+  assign free_class          = unicast_free_valid ? unicast_free_class : mcast_free_class;
+  assign free_attr           = unicast_free_valid ? unicast_free_attr : mcast_free_attr;
 
   assign admit.free_valid    = free_valid;
   assign admit.free_class    = free_class;

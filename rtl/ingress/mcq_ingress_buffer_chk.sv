@@ -11,7 +11,6 @@ module mcq_ingress_buffer_chk
     input logic issue_valid,
     input logic issue_plane,
     input logic issue_here,
-    input logic issue_mcast,
 
     // Banks
     input logic [ BEATS-1:0]             read_en,
@@ -28,6 +27,12 @@ module mcq_ingress_buffer_chk
     input logic                      free_valid,
     input ib_addr_t                  free_addr,
     input logic     [IB_COUNT_W-1:0] free_stored,
+
+    // Read-out starts
+    input logic           deq_valid,
+    input ib_addr_t       deq_addr,
+    input logic     [1:0] plane_busy,
+    input ib_addr_t [1:0] plane_addr,
 
     // Write path
     input logic cell_live,
@@ -76,9 +81,23 @@ module mcq_ingress_buffer_chk
       issue_valid |-> (issue_plane ? phase == ISSUE_PHASE_B : phase == ISSUE_PHASE_A))
   else $error("mcq_ingress_buffer %0d: plane %0d issue at phase %0d", port_id, issue_plane, phase);
 
-  no_multicast_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_here |-> !issue_mcast)
-  else $error("mcq_ingress_buffer %0d: multicast dequeue is not supported", port_id);
+  // Read-outs of live buffers only, and no free under a read-out
+  readout_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> allocated[deq_addr])
+  else $error("mcq_ingress_buffer %0d: read-out of freed buffer %0d", port_id, deq_addr);
+
+  for (genvar p = 0; p < 2; p++) begin : g_busy
+    no_free_while_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        free_valid && plane_busy[p] |-> plane_addr[p] != free_addr)
+    else $error("mcq_ingress_buffer %0d: buffer %0d freed during its read-out", port_id, free_addr);
+  end
+
+  no_free_at_readout_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid && deq_valid |-> deq_addr != free_addr)
+  else
+    $error("mcq_ingress_buffer %0d: buffer %0d freed as its read-out starts", port_id, free_addr);
 
   // Banks
   for (genvar b = 0; b < BEATS; b++) begin : g_bank
@@ -162,7 +181,7 @@ module mcq_ingress_buffer_chk
   for (genvar p = 0; p < 2; p++) begin : g_plane
     readout_latency :
     assert property (@(posedge clk) disable iff (!rst_n)
-        issue_here && !issue_mcast && (issue_plane == 1'(p))
+        issue_here && (issue_plane == 1'(p))
         |-> ##IB_RD_LAT beat[p].valid && beat[p].sop)
     else $error("mcq_ingress_buffer %0d: plane %0d read-out late", port_id, p);
 

@@ -2,8 +2,19 @@
 package mcq_ingress_buffer_pkg;
   import mcq_pkg::*;
 
-  // Per-buffer reference count: claims of every output plus one for the queue
-  localparam int unsigned REF_W = $clog2(NUM_PORTS + 2);
+  // Order counts and barriers wrap at 2^11, twice the buffer, so a wrapping
+  // compare of two counts that are at most IB_CELLS apart is exact
+  localparam int unsigned BARRIER_W = IB_ADDR_W + 1;
+
+  // Multicast cells with live claims at one input: the matchings in flight,
+  // the read-outs that follow them and a few waiting for the free path
+  localparam int unsigned REF_ENTRIES = 16;
+  localparam int unsigned REF_INDEX_W = $clog2(REF_ENTRIES);
+  localparam int unsigned REF_W = 5;
+
+  typedef logic [BARRIER_W-1:0] barrier_t;
+  typedef logic [REF_INDEX_W-1:0] ref_index_t;
+  typedef logic [IB_COUNT_W-1:0] len_t;
 
   // Owner tag of a buffer: the queue holding it
   typedef struct packed {
@@ -18,6 +29,21 @@ package mcq_ingress_buffer_pkg;
     class_t vc;
     logic   epoch;
   } cell_attr_t;
+
+  // Fields a link entry carries about the cell it points to: the barrier of a
+  // unicast cell, or the fanout and admission fields of a multicast cell
+  typedef struct packed {
+    cell_attr_t attr;
+    port_mask_t fanout;
+  } mcast_fields_t;
+
+  localparam int unsigned LINK_FIELDS_W = ($bits(
+      mcast_fields_t
+  ) > BARRIER_W) ? $bits(
+      mcast_fields_t
+  ) : BARRIER_W;
+
+  typedef logic [LINK_FIELDS_W-1:0] link_fields_t;
 
   // A cell whose last beat is in the banks
   typedef struct packed {
@@ -34,6 +60,13 @@ package mcq_ingress_buffer_pkg;
       return queue_t'(NUM_VOQ) + queue_t'(tclass);
     end
     return queue_t'(voq_index(dest, tclass));
+  endfunction
+
+  // Count a has reached barrier b, modulo the wrap
+  function automatic logic reached(barrier_t count, barrier_t barrier);
+    barrier_t difference;
+    difference = count - barrier;
+    return !difference[BARRIER_W-1];
   endfunction
 
 endpackage

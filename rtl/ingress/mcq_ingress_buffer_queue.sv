@@ -5,6 +5,8 @@
 // new head one cycle later. The other plane's dequeue reads the head in that
 // same cycle, so we forward the written head to it. Enqueues run on even
 // phases and dequeues on odd ones, so the lengths see one update per cycle.
+// A multicast issue skips the descriptors and reads the cell the multicast
+// scheduler names, with the same bank timing as a unicast dequeue.
 module mcq_ingress_buffer_queue
   import mcq_pkg::*;
   import mcq_ingress_buffer_pkg::*;
@@ -28,175 +30,240 @@ module mcq_ingress_buffer_queue
     output logic                    enqueue_valid,
     output class_t                  enqueue_class,
 
+    // Order mechanism
+    output logic                   order_enqueue_valid,
+    output commit_t                order_enqueue,
+    input  barrier_t               order_barrier,
+    output logic                   order_dequeue_valid,
+    output voq_t                   order_dequeue_voq,
+    output len_t     [NUM_VOQ-1:0] voq_len,
+    input  logic                   walk_read_valid,
+    input  ib_addr_t               walk_read_addr,
+    input  logic                   walk_link_used,
+
+    // Multicast heads
+    input  len_t       [NUM_MCQ-1:0] mcast_len,
+    input  logic                     pop_request,
+    input  ib_addr_t                 pop_addr,
+    output logic                     pop_grant,
+    input  logic                     pop_link_used,
+    input  logic                     mcast_tag_clear_valid,
+    input  ib_addr_t                 mcast_tag_clear_addr,
+    input  ib_addr_t                 issue_addr,
+    input  ref_index_t               issue_entry,
+
+    // Link entry read in the cycle before
+    output ib_addr_t     link_next,
+    output link_fields_t link_fields,
+
     // Dequeued cells, attributes one cycle later
     output logic       deq_valid,
     output logic       deq_plane,
     output ib_addr_t   deq_addr,
     output class_t     deq_class,
+    output logic       deq_mcast,
+    output ref_index_t deq_entry,
     output cell_attr_t deq_attr,
-
-    // Schedulable counts
-    mcq_sched_count_if.buffer count,
 
     // Link pointer errors
     output logic ptr_corrected,
     output logic ptr_uncorrected
 );
 
-  typedef logic [IB_COUNT_W-1:0] len_t;
-
   localparam int unsigned TAG_CLEAR_DEPTH = 2;
   localparam int unsigned TAG_CLEAR_COUNT_W = $clog2(TAG_CLEAR_DEPTH + 1);
-
-  localparam len_t SCHED_LIMIT = len_t'(SCHED_COUNT_MAX);
+  localparam int unsigned MCAST_CLEAR_DEPTH = 8;
+  localparam int unsigned MCAST_CLEAR_COUNT_W = $clog2(MCAST_CLEAR_DEPTH + 1);
+  localparam int unsigned LINK_W = PTR_CODE_W + LINK_FIELDS_W;
 
   // Exact lengths
-  len_t                               queue_len         [NUM_QUEUES];
-  queue_t                             update_queue;
-  len_t                               update_len;
+  voq_t                                   update_voq;
+  len_t                                   update_len;
 
   // Dequeue pipeline
-  issue_in_t                          issue_sel;
-  logic                               s1_valid;
-  logic                               s1_plane;
-  queue_t                             s1_queue;
-  class_t                             s1_class;
-  logic                               s1_keep;
-  logic                               s1_topup;
-  logic                               s1_forward;
-  logic                               s2_valid;
-  logic                               s2_plane;
-  queue_t                             s2_queue;
-  class_t                             s2_class;
-  logic                               s2_keep;
-  ib_addr_t                           s2_head;
-  logic                               s3_valid;
-  queue_t                             s3_queue;
-  ib_addr_t                           s3_next;
-  logic                               s3_single;
-  logic                               s3_double;
+  issue_in_t                              issue_sel;
+  logic                                   s1_valid;
+  logic                                   s1_plane;
+  voq_t                                   s1_voq;
+  class_t                                 s1_class;
+  logic                                   s1_keep;
+  logic                                   s1_forward;
+  logic                                   s2_valid;
+  logic                                   s2_plane;
+  voq_t                                   s2_voq;
+  class_t                                 s2_class;
+  logic                                   s2_keep;
+  ib_addr_t                               s2_head;
+  logic                                   s3_valid;
+  voq_t                                   s3_voq;
+  ib_addr_t                               s3_next;
+
+  // Multicast read-out pipeline
+  logic                                   m1_valid;
+  logic                                   m1_plane;
+  ib_addr_t                               m1_addr;
+  class_t                                 m1_class;
+  ref_index_t                             m1_entry;
+  logic                                   m2_valid;
+  logic                                   m2_plane;
+  ib_addr_t                               m2_addr;
+  class_t                                 m2_class;
+  ref_index_t                             m2_entry;
 
   // Enqueue pipeline
-  logic                               e0_valid;
-  commit_t                            e0;
-  logic                               e0_empty;
-  logic                               e0_count;
-  logic                               e1_valid;
-  ib_addr_t                           e1_addr;
-  queue_t                             e1_queue;
-  logic                               e1_mcast;
-  port_mask_t                         e1_fanout;
-  cell_attr_t                         e1_attr;
-  logic                               e1_link;
+  logic                                   e0_valid;
+  commit_t                                e0;
+  logic                                   e0_empty;
+  logic                                   e1_valid;
+  ib_addr_t                               e1_addr;
+  queue_t                                 e1_queue;
+  logic                                   e1_mcast;
+  port_mask_t                             e1_fanout;
+  barrier_t                               e1_barrier;
+  cell_attr_t                             e1_attr;
+  logic                                   e1_link;
 
   // Head RAM and forwarding
-  logic                               head_read;
-  logic                               head_write;
-  queue_t                             head_write_queue;
-  ib_addr_t                           head_write_addr;
-  ib_addr_t                           head_data;
-  logic                               head_forward;
-  ib_addr_t                           head_forward_addr;
+  logic                                   head_read;
+  logic                                   head_write;
+  voq_t                                   head_write_voq;
+  ib_addr_t                               head_write_addr;
+  ib_addr_t                               head_data;
+  logic                                   head_forward;
+  ib_addr_t                               head_forward_addr;
 
-  // Tail, link and per-buffer RAMs
-  ib_addr_t                           tail_data;
-  logic       [       PTR_CODE_W-1:0] link_write_code;
-  logic       [       PTR_CODE_W-1:0] link_read_code;
-  logic                               tag_clear_now;
-  ib_addr_t                           tag_clear_head;
-  logic                               tag_clear_empty;
-  logic                               tag_write;
-  ib_addr_t                           tag_addr;
-  owner_tag_t                         tag_data;
+  // Link RAM
+  logic                                   link_write;
+  logic         [         PTR_CODE_W-1:0] link_write_code;
+  link_fields_t                           link_write_fields;
+  logic                                   link_want;
+  ib_addr_t                               link_read_addr;
+  logic                                   link_read_en;
+  logic                                   link_bypass;
+  logic                                   link_used;
+  logic                                   link_bypass_q;
+  logic         [             LINK_W-1:0] link_bypass_word;
+  logic         [             LINK_W-1:0] link_ram_word;
+  logic         [             LINK_W-1:0] link_word;
+  logic                                   link_single;
+  logic                                   link_double;
 
-  // Multicast fanout, reference count and owner tag reads belong to the
-  // multicast scheduler and the quarantine walk, which are not built yet.
+  // Tail and per-buffer RAMs
+  ib_addr_t                               tail_data;
+  logic                                   tag_clear_now;
+  ib_addr_t                               tag_clear_head;
+  logic                                   tag_clear_empty;
+  logic                                   mcast_clear_now;
+  ib_addr_t                               mcast_clear_head;
+  logic                                   mcast_clear_empty;
+  logic                                   tag_write;
+  ib_addr_t                               tag_addr;
+  owner_tag_t                             tag_data;
+
+  // Owner tag reads belong to the quarantine walk, which is not built yet
   /* verilator lint_off UNUSEDSIGNAL */
-  owner_tag_t                         tag_read;
-  port_mask_t                         fanout_read;
-  logic       [            REF_W-1:0] refcount_read;
+  owner_tag_t                             tag_read;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The first-use clears never fill their FIFO, and its checker flags a push
+  // Both clear FIFOs are kept from overflow, and their checkers flag a push
   // while full
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                               tag_clear_full;
-  logic       [TAG_CLEAR_COUNT_W-1:0] tag_clear_count;
+  logic                                   tag_clear_full;
+  logic         [  TAG_CLEAR_COUNT_W-1:0] tag_clear_count;
+  logic                                   mcast_clear_full;
+  logic         [MCAST_CLEAR_COUNT_W-1:0] mcast_clear_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Schedulable count increments
-  logic                               inc_valid;
-  voq_t                               inc_voq;
-
-  // Dequeue stage 0: the issue, unicast only until multicast dequeue exists
+  // Dequeue stage 0: the issue
   assign issue_sel = issue.by_input[port_id];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
+      m1_valid <= 1'b0;
     end else begin
       s1_valid <= issue.valid && issue_sel.valid && !issue_sel.mcast;
+      m1_valid <= issue.valid && issue_sel.valid && issue_sel.mcast;
     end
   end
 
   always_ff @(posedge clk) begin
     s1_plane <= issue.plane;
-    s1_queue <= queue_t'(voq_index(issue_sel.dest, issue_sel.tclass));
+    s1_voq   <= voq_index(issue_sel.dest, issue_sel.tclass);
     s1_class <= issue_sel.tclass;
+    m1_plane <= issue.plane;
+    m1_addr  <= issue_addr;
+    m1_class <= issue_sel.tclass;
+    m1_entry <= issue_entry;
   end
 
-  // Lengths: one update per cycle, an enqueue on even phases or a dequeue on
-  // odd ones
-  assign update_queue = e0_valid ? e0.queue_index : s1_queue;
-  assign update_len = queue_len[update_queue];
-  assign e0_empty = update_len == '0;
-  assign e0_count = !e0.mcast && (update_len < SCHED_LIMIT);
+  // VOQ lengths: one update per cycle, an enqueue on even phases or a dequeue
+  // on odd ones. Multicast queue lengths are kept with their heads.
+  assign update_voq = (e0_valid && !e0.mcast) ? voq_t'(e0.queue_index) : s1_voq;
+  assign update_len = voq_len[update_voq];
+  assign e0_empty = e0.mcast ? (mcast_len[e0.tclass] == '0) : (update_len == '0);
   assign s1_keep = update_len > len_t'(1);
-  assign s1_topup = update_len > SCHED_LIMIT;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        queue_len[q] <= '0;
-      end
-    end else if (e0_valid) begin
-      queue_len[update_queue] <= update_len + 1'b1;
+      voq_len <= '0;
+    end else if (e0_valid && !e0.mcast) begin
+      voq_len[update_voq] <= update_len + 1'b1;
     end else if (s1_valid) begin
-      queue_len[update_queue] <= update_len - 1'b1;
+      voq_len[update_voq] <= update_len - 1'b1;
     end
   end
 
-  assign lookup_len = (32'(lookup_queue) < NUM_QUEUES) ? queue_len[lookup_queue] : '0;
+  always_comb begin
+    lookup_len = '0;
+    if (32'(lookup_queue) < NUM_VOQ) begin
+      lookup_len = voq_len[lookup_queue[VOQ_W-1:0]];
+    end else if (32'(lookup_queue) < NUM_QUEUES) begin
+      lookup_len = mcast_len[lookup_queue[CLASS_W-1:0]];
+    end
+  end
+
+  assign order_dequeue_valid = s1_valid;
+  assign order_dequeue_voq = s1_voq;
 
   // Dequeue stage 1: head read, forwarded when the other plane's dequeue writes
   // that head in this cycle (enqueues write heads only on the other parity)
-  assign s1_forward = s3_valid && (s3_queue == s1_queue);
-  assign head_read  = s1_valid && !s1_forward;
+  assign s1_forward = s3_valid && (s3_voq == s1_voq);
+  assign head_read = s1_valid && !s1_forward;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s2_valid <= 1'b0;
+      m2_valid <= 1'b0;
     end else begin
       s2_valid <= s1_valid;
+      m2_valid <= m1_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     s2_plane          <= s1_plane;
-    s2_queue          <= s1_queue;
+    s2_voq            <= s1_voq;
     s2_class          <= s1_class;
     s2_keep           <= s1_keep;
     head_forward      <= s1_forward;
     head_forward_addr <= s3_next;
+    m2_plane          <= m1_plane;
+    m2_addr           <= m1_addr;
+    m2_class          <= m1_class;
+    m2_entry          <= m1_entry;
   end
 
-  // Dequeue stage 2: the head goes to the read-out and its next pointer is read
+  // Dequeue stage 2: the head goes to the read-out and its next pointer is
+  // read. One input has one issue per matching, so s2 and m2 never meet.
   assign s2_head   = head_forward ? head_forward_addr : head_data;
 
-  assign deq_valid = s2_valid;
-  assign deq_plane = s2_plane;
-  assign deq_addr  = s2_head;
-  assign deq_class = s2_class;
+  assign deq_valid = s2_valid || m2_valid;
+  assign deq_plane = m2_valid ? m2_plane : s2_plane;
+  assign deq_addr  = m2_valid ? m2_addr : s2_head;
+  assign deq_class = m2_valid ? m2_class : s2_class;
+  assign deq_mcast = m2_valid;
+  assign deq_entry = m2_entry;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -207,21 +274,11 @@ module mcq_ingress_buffer_queue
   end
 
   always_ff @(posedge clk) begin
-    s3_queue <= s2_queue;
+    s3_voq <= s2_voq;
   end
 
   // Dequeue stage 3: the next pointer becomes the head
-  mcq_secded_dec #(
-      .DATA_W(IB_ADDR_W)
-  ) u_link_decode (
-      .code      (link_read_code),
-      .data      (s3_next),
-      .single_err(s3_single),
-      .double_err(s3_double)
-  );
-
-  assign ptr_corrected   = s3_valid && s3_single;
-  assign ptr_uncorrected = s3_valid && s3_double;
+  assign s3_next = link_next;
 
   // Enqueue stage 0 on an even phase: length, head of an empty queue, tail read
   always_ff @(posedge clk) begin
@@ -235,36 +292,39 @@ module mcq_ingress_buffer_queue
   end
 
   always_ff @(posedge clk) begin
-    e0        <= commit;
-    e1_addr   <= e0.addr;
-    e1_queue  <= e0.queue_index;
-    e1_mcast  <= e0.mcast;
-    e1_fanout <= e0.fanout;
-    e1_attr   <= e0.attr;
-    e1_link   <= !e0_empty;
+    e0         <= commit;
+    e1_addr    <= e0.addr;
+    e1_queue   <= e0.queue_index;
+    e1_mcast   <= e0.mcast;
+    e1_fanout  <= e0.fanout;
+    e1_barrier <= order_barrier;
+    e1_attr    <= e0.attr;
+    e1_link    <= !e0_empty;
   end
 
-  assign enqueue_valid = e0_valid;
-  assign enqueue_class = e0.tclass;
+  assign enqueue_valid       = e0_valid;
+  assign enqueue_class       = e0.tclass;
+  assign order_enqueue_valid = e0_valid;
+  assign order_enqueue       = e0;
 
   // RAM enables are held off in reset, because until the first reset edge the
   // pipeline flops are arbitrary and could name rows past the last queue.
 
-  // Head writes: enqueues on even phases, dequeues on odd ones
-  assign head_write = (e0_valid && e0_empty) || s3_valid;
-  assign head_write_queue = e0_valid ? e0.queue_index : s3_queue;
-  assign head_write_addr = e0_valid ? e0.addr : s3_next;
+  // Head writes: unicast enqueues on even phases, dequeues on odd ones
+  assign head_write          = (e0_valid && !e0.mcast && e0_empty) || s3_valid;
+  assign head_write_voq      = (e0_valid && !e0.mcast) ? voq_t'(e0.queue_index) : s3_voq;
+  assign head_write_addr     = (e0_valid && !e0.mcast) ? e0.addr : s3_next;
 
   mcq_ram_1r1w #(
       .WIDTH(IB_ADDR_W),
-      .DEPTH(NUM_QUEUES)
+      .DEPTH(NUM_VOQ)
   ) u_head (
       .clk    (clk),
       .wr_en  (head_write && rst_n),
-      .wr_addr(head_write_queue),
+      .wr_addr(head_write_voq),
       .wr_data(head_write_addr),
       .rd_en  (head_read && rst_n),
-      .rd_addr(s1_queue),
+      .rd_addr(s1_voq),
       .rd_data(head_data)
   );
 
@@ -281,7 +341,8 @@ module mcq_ingress_buffer_queue
       .rd_data(tail_data)
   );
 
-  // Enqueue stage 1 on an odd phase: link the old tail, tag the buffer
+  // Enqueue stage 1 on an odd phase: link the old tail to the cell, with the
+  // cell's barrier or its multicast fields beside the pointer
   mcq_secded_enc #(
       .DATA_W(IB_ADDR_W)
   ) u_link_encode (
@@ -289,20 +350,64 @@ module mcq_ingress_buffer_queue
       .code(link_write_code)
   );
 
+  always_comb begin
+    link_write_fields = '0;
+    if (e1_mcast) begin
+      link_write_fields[$bits(mcast_fields_t)-1:0] = {e1_attr, e1_fanout};
+    end else begin
+      link_write_fields[BARRIER_W-1:0] = e1_barrier;
+    end
+  end
+
+  assign link_write = e1_valid && e1_link;
+
+  // Link reads: the dequeue on its fixed cycle, then the walker, which only
+  // picks a VOQ when the next cycle is free of dequeue reads, then the head
+  // pops. A read of the word written in the same cycle takes the written word.
+  assign pop_grant = pop_request && !(s2_valid && s2_keep) && !walk_read_valid;
+  assign link_want = (s2_valid && s2_keep) || walk_read_valid || pop_grant;
+  assign link_read_addr = (s2_valid && s2_keep) ? s2_head : walk_read_valid ? walk_read_addr
+      : pop_addr;
+  assign link_bypass = link_write && (tail_data == link_read_addr);
+  assign link_read_en = link_want && !link_bypass;
+
   mcq_ram_1r1w #(
-      .WIDTH(PTR_CODE_W),
+      .WIDTH(LINK_W),
       .DEPTH(IB_CELLS)
   ) u_link (
       .clk    (clk),
-      .wr_en  (e1_valid && e1_link && rst_n),
+      .wr_en  (link_write && rst_n),
       .wr_addr(tail_data),
-      .wr_data(link_write_code),
-      .rd_en  (s2_valid && s2_keep && rst_n),
-      .rd_addr(s2_head),
-      .rd_data(link_read_code)
+      .wr_data({link_write_fields, link_write_code}),
+      .rd_en  (link_read_en && rst_n),
+      .rd_addr(link_read_addr),
+      .rd_data(link_ram_word)
   );
 
-  // Admission fields of each buffer, read back at dequeue
+  always_ff @(posedge clk) begin
+    link_bypass_q    <= link_bypass;
+    link_bypass_word <= {link_write_fields, link_write_code};
+  end
+
+  assign link_word = link_bypass_q ? link_bypass_word : link_ram_word;
+
+  mcq_secded_dec #(
+      .DATA_W(IB_ADDR_W)
+  ) u_link_decode (
+      .code      (link_word[PTR_CODE_W-1:0]),
+      .data      (link_next),
+      .single_err(link_single),
+      .double_err(link_double)
+  );
+
+  // The walker reads the link of a frontier that may be its VOQ's last cell,
+  // so errors count only for words that are used
+  assign link_fields     = link_word[LINK_W-1:PTR_CODE_W];
+  assign link_used       = s3_valid || walk_link_used || pop_link_used;
+  assign ptr_corrected   = link_used && link_single;
+  assign ptr_uncorrected = link_used && link_double;
+
+  // Admission fields of each buffer, read back at a unicast dequeue
   mcq_ram_1r1w #(
       .WIDTH($bits(cell_attr_t)),
       .DEPTH(IB_CELLS)
@@ -316,14 +421,15 @@ module mcq_ingress_buffer_queue
       .rd_data(deq_attr)
   );
 
-  // Owner tags: set at enqueue, cleared at dequeue, and cleared when the bump
-  // counter hands out an address for the first time since reset. A later
-  // reclaim walk must only look at addresses below the bump counter, because
-  // only those have had a tag written since the last reset. The tags above it
-  // are left from before the reset. The first-use clear waits for a cycle in
-  // which neither an enqueue nor a dequeue writes a tag, which comes within
-  // four cycles and before the cell itself can be enqueued, so the walk must
-  // also wait while a clear is pending.
+  // Owner tags: set at enqueue, cleared at a unicast dequeue or when a
+  // multicast cell leaves its head, and cleared when the bump counter hands
+  // out an address for the first time since reset. A later reclaim walk must
+  // only look at addresses below the bump counter, because only those have
+  // had a tag written since the last reset. The tags above it are left from
+  // before the reset. The first-use clear waits for a cycle in which neither
+  // an enqueue nor a dequeue writes a tag, which comes within four cycles and
+  // before the cell itself can be enqueued, so the walk must also wait while
+  // a clear is pending. Multicast clears take the cycles left after that.
   mcq_fifo #(
       .WIDTH(IB_ADDR_W),
       .DEPTH(TAG_CLEAR_DEPTH)
@@ -339,11 +445,28 @@ module mcq_ingress_buffer_queue
       .count    (tag_clear_count)
   );
 
+  mcq_fifo #(
+      .WIDTH(IB_ADDR_W),
+      .DEPTH(MCAST_CLEAR_DEPTH)
+  ) u_mcast_clear (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (mcast_tag_clear_valid),
+      .push_data(mcast_tag_clear_addr),
+      .pop      (mcast_clear_now),
+      .pop_data (mcast_clear_head),
+      .empty    (mcast_clear_empty),
+      .full     (mcast_clear_full),
+      .count    (mcast_clear_count)
+  );
+
   assign tag_clear_now = !tag_clear_empty && !e1_valid && !s2_valid;
-  assign tag_write = e1_valid || s2_valid || tag_clear_now;
-  assign tag_addr = e1_valid ? e1_addr : s2_valid ? s2_head : tag_clear_head;
+  assign mcast_clear_now = !mcast_clear_empty && tag_clear_empty && !e1_valid && !s2_valid;
+  assign tag_write = e1_valid || s2_valid || tag_clear_now || mcast_clear_now;
+  assign tag_addr = e1_valid ? e1_addr : s2_valid ? s2_head : tag_clear_now ? tag_clear_head
+      : mcast_clear_head;
   assign tag_data.valid = e1_valid;
-  assign tag_data.queue_index = e1_valid ? e1_queue : s2_queue;
+  assign tag_data.queue_index = e1_valid ? e1_queue : queue_t'(s2_voq);
 
   mcq_ram_1p #(
       .WIDTH($bits(owner_tag_t)),
@@ -356,49 +479,5 @@ module mcq_ingress_buffer_queue
       .wdata(tag_data),
       .rdata(tag_read)
   );
-
-  // Multicast fanout and reference count. The count starts at one for the
-  // queue's own reference, which stands for the head reference once the cell
-  // reaches the head.
-  mcq_ram_1p #(
-      .WIDTH(NUM_PORTS),
-      .DEPTH(IB_CELLS)
-  ) u_fanout (
-      .clk  (clk),
-      .en   (e1_valid && e1_mcast),
-      .we   (e1_valid && e1_mcast),
-      .addr (e1_addr),
-      .wdata(e1_fanout),
-      .rdata(fanout_read)
-  );
-
-  mcq_ram_1p #(
-      .WIDTH(REF_W),
-      .DEPTH(IB_CELLS)
-  ) u_refcount (
-      .clk  (clk),
-      .en   (e1_valid && e1_mcast),
-      .we   (e1_valid && e1_mcast),
-      .addr (e1_addr),
-      .wdata(REF_W'(1)),
-      .rdata(refcount_read)
-  );
-
-  // Schedulable count increments: a commit below the saturation limit, or an
-  // issue that leaves the length at or above it
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      inc_valid <= 1'b0;
-    end else begin
-      inc_valid <= (e0_valid && e0_count) || (s1_valid && s1_topup);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    inc_voq <= voq_t'(update_queue);
-  end
-
-  assign count.inc_valid = inc_valid;
-  assign count.inc_voq   = inc_voq;
 
 endmodule

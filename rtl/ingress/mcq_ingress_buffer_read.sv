@@ -1,7 +1,8 @@
 // Input buffer read-out of both planes. A dequeued cell reads bank 0 in the
 // cycle its head address is known and banks 1 to 3 in the three cycles after.
 // Each word is corrected in the cycle after its read and shown on the plane's
-// read-out one cycle later. Once bank 3 has been read the buffer is freed.
+// read-out one cycle later. Once bank 3 has been read a unicast buffer is
+// freed, and a multicast read-out drops its claim's reference instead.
 module mcq_ingress_buffer_read
   import mcq_pkg::*;
   import mcq_ingress_buffer_pkg::*;
@@ -14,6 +15,8 @@ module mcq_ingress_buffer_read
     input logic       deq_plane,
     input ib_addr_t   deq_addr,
     input class_t     deq_class,
+    input logic       deq_mcast,
+    input ref_index_t deq_entry,
     input cell_attr_t deq_attr,
 
     // Bank reads
@@ -28,6 +31,10 @@ module mcq_ingress_buffer_read
     output ib_addr_t   free_addr,
     output class_t     free_class,
     output cell_attr_t free_attr,
+
+    // Multicast read-outs ended
+    output logic       done_valid,
+    output ref_index_t done_entry,
 
     // Data errors, one event per read-out
     output logic ecc_corrected,
@@ -46,6 +53,8 @@ module mcq_ingress_buffer_read
   logic       [PLANES-1:0][     BEAT_W-1:0] next_beat;
   ib_addr_t   [PLANES-1:0]                  cell_addr;
   class_t     [PLANES-1:0]                  cell_class;
+  logic       [PLANES-1:0]                  cell_mcast;
+  ref_index_t [PLANES-1:0]                  cell_entry;
   cell_attr_t [PLANES-1:0]                  cell_attr;
   logic       [PLANES-1:0]                  attr_load;
 
@@ -113,6 +122,8 @@ module mcq_ingress_buffer_read
       if (start[p]) begin
         cell_addr[p]  <= deq_addr;
         cell_class[p] <= deq_class;
+        cell_mcast[p] <= deq_mcast;
+        cell_entry[p] <= deq_entry;
       end
       if (attr_load[p]) begin
         cell_attr[p] <= deq_attr;
@@ -176,7 +187,7 @@ module mcq_ingress_buffer_read
       out_beat[p].sop    <= data_beat[p] == '0;
       out_beat[p].eop    <= data_beat[p] == LAST_BEAT;
       out_beat[p].tclass <= cell_class[p];
-      out_beat[p].mcast  <= 1'b0;
+      out_beat[p].mcast  <= cell_mcast[p];
       out_beat[p].poison <= lane_double[p] != '0;
       out_beat[p].data   <= data_fixed[p];
     end
@@ -190,9 +201,11 @@ module mcq_ingress_buffer_read
   end
 
   // Free once bank 3 has been read. The planes finish on different phases.
-  assign free_valid = cell_done[0] || cell_done[1];
+  assign free_valid = (cell_done[0] && !cell_mcast[0]) || (cell_done[1] && !cell_mcast[1]);
   assign free_addr  = cell_done[0] ? cell_addr[0] : cell_addr[1];
   assign free_class = cell_done[0] ? cell_class[0] : cell_class[1];
   assign free_attr  = cell_done[0] ? cell_attr[0] : cell_attr[1];
+  assign done_valid = (cell_done[0] && cell_mcast[0]) || (cell_done[1] && cell_mcast[1]);
+  assign done_entry = cell_done[0] ? cell_entry[0] : cell_entry[1];
 
 endmodule

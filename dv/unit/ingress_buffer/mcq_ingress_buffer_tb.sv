@@ -10,6 +10,10 @@ module mcq_ingress_buffer_tb;
   localparam int unsigned SHARED_CELLS = IB_CELLS - IB_SPARE;
   localparam int unsigned HISTORY_CYCLES = 64;
   localparam int unsigned WINDOW = 4;
+  localparam int unsigned LINK_W = PTR_CODE_W + mcq_ingress_buffer_pkg::LINK_FIELDS_W;
+  localparam int unsigned BARRIER_BITS = mcq_ingress_buffer_pkg::BARRIER_W;
+  localparam int unsigned PLAN_LAG = 8;
+  localparam int unsigned HEAD_WAIT_LIMIT = 24;
 
   typedef enum int {
     CELL_RECEIVING,
@@ -82,7 +86,21 @@ module mcq_ingress_buffer_tb;
     int          class_focus;
     int          issue_focus;
     bit          sweep;
+    int unsigned remove_percent;
+    int unsigned mcast_issue_percent;
   } profile_t;
+
+  // A matching decided ahead of its issue: one unicast cell, or one
+  // multicast cell with the outputs claimed for it
+  typedef struct {
+    longint      issue_cycle;
+    bit          plane;
+    bit          mcast;
+    int          voq;
+    int          mclass;
+    int unsigned id;
+    port_mask_t  outputs;
+  } plan_t;
 
   // DUT and its links
   logic   clk;
@@ -96,6 +114,7 @@ module mcq_ingress_buffer_tb;
   mcq_admit_if admit ();
   mcq_issue_if issue ();
   mcq_sched_count_if count ();
+  mcq_mcast_head_if mcast_head ();
   mcq_beat_if readout ();
   mcq_event_if events ();
 
@@ -122,17 +141,18 @@ module mcq_ingress_buffer_tb;
   );
 
   mcq_ingress_buffer u_buffer (
-      .clk    (clk),
-      .port_id(PORT),
-      .rst_n  (rst_n),
-      .phase  (phase),
-      .cfg    (cfg.unit),
-      .rx_cell(rx_cell.sink),
-      .admit  (admit.buffer),
-      .issue  (issue.sink),
-      .count  (count.buffer),
-      .readout(readout.src),
-      .events (events.buffer_unit)
+      .clk       (clk),
+      .port_id   (PORT),
+      .rst_n     (rst_n),
+      .phase     (phase),
+      .cfg       (cfg.unit),
+      .rx_cell   (rx_cell.sink),
+      .admit     (admit.buffer),
+      .issue     (issue.sink),
+      .count     (count.buffer),
+      .mcast_head(mcast_head.buffer),
+      .readout   (readout.src),
+      .events    (events.buffer_unit)
   );
 
   // Run control
@@ -217,10 +237,46 @@ module mcq_ingress_buffer_tb;
   int unsigned                       sops_after_reset;
   logic            [BEAT_CODE_W-1:0] forced_word;
   logic            [ PTR_CODE_W-1:0] forced_pointer;
+  logic            [     LINK_W-1:0] forced_link;
   int unsigned                       ecc_corrected_seen;
   int unsigned                       ecc_uncorrected_seen;
   int unsigned                       ptr_corrected_seen;
   int unsigned                       ptr_uncorrected_seen;
+
+  // Multicast scheduler model and order reference
+  bit                                mcast_sched_on;
+  plan_t                             planned               [          $];
+  int                                holds                 [    NUM_VOQ];
+  int                                head_id               [NUM_CLASSES];
+  longint                            advance_at            [NUM_CLASSES];
+  longint                            gap_from              [NUM_CLASSES];
+  int unsigned                       head_wait             [NUM_CLASSES];
+  port_mask_t                        residue               [NUM_CLASSES];
+  bit                                head_claimed          [NUM_CLASSES];
+  int unsigned                       mc_reads_left         [int unsigned];
+  bit                                mc_left_head          [int unsigned];
+  ib_addr_t                          mc_addr               [int unsigned];
+  int                                a_model               [    NUM_VOQ];
+  int                                c_model               [    NUM_VOQ];
+  int                                barrier_of            [int unsigned];
+  int unsigned                       expect_order          [    NUM_VOQ]  [$];
+  bit                                late_claim;
+  int                                late_class;
+  port_mask_t                        late_outputs;
+  bit                                late_first;
+  bit                                late_advance;
+  int                                head_id_late;
+  int                                force_claim_class;
+  bit                                force_claim_late;
+  longint                            force_claim_done;
+  cell_info_t                        directed_info         [          $];
+  int unsigned                       max_head_gap;
+  int unsigned                       mc_claims;
+  int unsigned                       mc_advances;
+  int unsigned                       mc_empty_frees;
+  int unsigned                       mc_removes;
+  int unsigned                       mc_issues;
+  int unsigned                       mc_heads;
 
   // Tallies
   int unsigned                       cells_sent;
@@ -253,6 +309,9 @@ module mcq_ingress_buffer_tb;
         ambiguous_verdicts, cells_aborted, cells_read);
     $display("drop credits %0d, longest run of matchings on one VOQ %0d, most cells stored %0d",
              drop_credits, max_streak, max_stored);
+    $display(
+        "multicast heads %0d claims %0d issues %0d advances %0d (%0d freed unclaimed) removals %0d, longest advance to next head %0d cycles",
+        mc_heads, mc_claims, mc_issues, mc_advances, mc_empty_frees, mc_removes, max_head_gap);
   endfunction
 
   function automatic string test_name();
@@ -528,6 +587,11 @@ module mcq_ingress_buffer_tb;
     // on its own and sometimes on any
     record_of.info.vc = (record_of.info.lossless || chance(80)) ? record_of.info.tclass :
         class_t'(below(NUM_CLASSES));
+    if (directed_info.size() > 0) begin
+      record_of.info = directed_info.pop_front();
+      record_of.info.lossless = class_cfg[record_of.info.tclass].lossless;
+      record_of.info.vc = record_of.info.tclass;
+    end
     record_of.queue_index =
         queue_of(record_of.info.mcast, record_of.info.dest, record_of.info.tclass);
     if (directed_class.size() > 0) begin
@@ -661,6 +725,372 @@ module mcq_ingress_buffer_tb;
     drove_drop_vc = vc;
   endtask
 
+  // Multicast scheduler model. A matching is decided PLAN_LAG cycles before
+  // its issue, and its claims are presented when it is decided, so several
+  // matchings are in flight as in the switch. The order masks are used as the
+  // multicast scheduler uses them, and the output-order check below judges
+  // the result.
+  function automatic bit visible(int c, int j);
+    int v;
+    v = int'(voq_index(port_t'(j), class_t'(c)));
+    if (!residue[c][j]) return 1'b0;
+    if (mcast_head.order_block[c][j] === 1'b1) return 1'b0;
+    if (mcast_head.order_single[c][j] === 1'b1 && holds[v] == 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic port_mask_t visible_set(int c);
+    port_mask_t mask;
+    mask = '0;
+    for (int j = 0; j < NUM_PORTS; j++) mask[j] = visible(c, j);
+    return mask;
+  endfunction
+
+  // Cells released so far by the model's rule: every older multicast cell of
+  // the class naming the output has been claimed for it (or had it removed)
+  function automatic int releasable(int v);
+    int n;
+    n = 0;
+    foreach (voq_cells[v][k]) begin
+      if (barrier_of[voq_cells[v][k]] > c_model[v]) break;
+      n++;
+    end
+    return n;
+  endfunction
+
+  function automatic port_mask_t random_subset(port_mask_t mask, bit all);
+    port_mask_t pick;
+    if (all) return mask;
+    pick = mask & port_mask_t'(next_random(rng));
+    if (pick == '0) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if (mask[j]) begin
+          pick[j] = 1'b1;
+          break;
+        end
+      end
+    end
+    return pick;
+  endfunction
+
+  // A cell whose last read-out ended after it left its head is freed
+  function automatic void mcast_cell_done(int unsigned id);
+    record(EV_FREE, id, cells[id].info.tclass, cells[id].queue_index, cells[id].info.lossless);
+    cell_ended(id);
+    cells[id].state = CELL_DONE;
+    cells.delete(id);
+    mc_reads_left.delete(id);
+    mc_addr.delete(id);
+  endfunction
+
+  // The head of class c leaves: the DUT sees advance in the driven cycle
+  function automatic void head_leaves(int c);
+    int unsigned id;
+    id = voq_cells[NUM_VOQ+c].pop_front();
+    if (id != head_id[c]) $display("model head mismatch");
+    record(EV_ISSUE, id, cells[id].info.tclass, queue_t'(NUM_VOQ + c), cells[id].info.lossless);
+    head_id[c] = -1;
+    advance_at[c] = cycle;
+    // Latency to the next head counts only when that cell is long stored
+    gap_from[c] = -1;
+    if (voq_cells[NUM_VOQ+c].size() > 0) begin
+      if (cells[voq_cells[NUM_VOQ+c][0]].eop_cycle + 8 <= cycle) gap_from[c] = cycle;
+    end
+    mc_advances++;
+    if (mc_reads_left[id] == 0) begin
+      if (!head_claimed[c]) mc_empty_frees++;
+      mcast_cell_done(id);
+    end else begin
+      mc_left_head[id] = 1'b1;
+    end
+    head_claimed[c] = 1'b0;
+  endfunction
+
+  function automatic void claim_model(int c, port_mask_t outputs);
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      if (outputs[j]) c_model[int'(voq_index(port_t'(j), class_t'(c)))]++;
+    end
+    residue[c] &= ~outputs;
+  endfunction
+
+  // Outputs removed from a head without a claim are not delivered
+  task automatic remove_outputs(int c, port_mask_t outputs);
+    int unsigned id;
+    id = head_id[c];
+    claim_model(c, outputs);
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      int v;
+      if (!outputs[j]) continue;
+      v = int'(voq_index(port_t'(j), class_t'(c)));
+      foreach (expect_order[v][k]) begin
+        if (expect_order[v][k] == id) begin
+          expect_order[v].delete(k);
+          break;
+        end
+      end
+    end
+    mcast_head.remove_valid   <= 1'b1;
+    mcast_head.remove_class   <= class_t'(c);
+    mcast_head.remove_outputs <= outputs;
+    mc_removes++;
+    if (residue[c] == '0) begin
+      mcast_head.advance_valid <= 1'b1;
+      mcast_head.advance_class <= class_t'(c);
+      head_leaves(c);
+    end
+  endtask
+
+  // Decide the matching that issues PLAN_LAG cycles from now
+  task automatic decide(bit plane);
+    plan_t plan;
+    int uc[$];
+    int mc[$];
+    int c;
+    port_mask_t vis;
+    port_mask_t first_part;
+    bit split;
+    plan.issue_cycle = cycle + longint'(PLAN_LAG);
+    plan.plane = plane;
+    plan.mcast = 1'b0;
+    plan.voq = -1;
+    plan.id = 0;
+    plan.outputs = '0;
+    for (int v = 0; v < NUM_VOQ; v++) if (sched[v] > holds[v]) uc.push_back(v);
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      if (head_id[k] >= 0 && visible_set(k) != '0) mc.push_back(k);
+    end
+    // A head with an empty fanout leaves at once without a claim
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      if (head_id[k] >= 0 && residue[k] == '0 && !head_claimed[k] && !late_claim) begin
+        mcast_head.advance_valid <= 1'b1;
+        mcast_head.advance_class <= class_t'(k);
+        head_leaves(k);
+        return;
+      end
+    end
+    if (force_claim_class >= 0) begin
+      mc.delete();
+      uc.delete();
+      if (head_id[force_claim_class] >= 0 && visible_set(force_claim_class) != '0)
+        mc.push_back(force_claim_class);
+      else return;
+    end
+
+    // Removal of outputs from a head instead of a matching
+    if (force_claim_class < 0 && chance(profile.remove_percent)) begin
+      for (int k = 0; k < NUM_CLASSES; k++) begin
+        if (head_id[k] >= 0 && residue[k] != '0 && !late_claim) begin
+          remove_outputs(k, random_subset(residue[k], chance(30)));
+          return;
+        end
+      end
+    end
+
+    if (mc.size() > 0 && (uc.size() == 0 || chance(profile.mcast_issue_percent))) begin
+      c = mc[below(mc.size())];
+      vis = visible_set(c);
+      plan.mcast = 1'b1;
+      plan.mclass = c;
+      plan.id = head_id[c];
+      plan.outputs = random_subset(vis, force_claim_class >= 0 || chance(50));
+      split = force_claim_late ||
+          (!force_claim_class_set() && chance(30) && $countones(plan.outputs) > 1);
+      first_part = plan.outputs;
+      if (split) begin
+        if (force_claim_late) first_part = '0;
+        else first_part = plan.outputs & port_mask_t'(next_random(rng));
+      end
+      claim_model(c, plan.outputs);
+      head_claimed[c] = 1'b1;
+      mc_reads_left[plan.id]++;
+      mc_claims++;
+      if (first_part != '0) begin
+        mcast_head.claim_valid   <= 1'b1;
+        mcast_head.claim_class   <= class_t'(c);
+        mcast_head.claim_outputs <= first_part;
+        mcast_head.claim_first   <= 1'b1;
+      end
+      if (first_part != plan.outputs) begin
+        late_claim   = 1'b1;
+        late_class   = c;
+        late_outputs = plan.outputs & ~first_part;
+        late_first   = first_part == '0;
+        late_advance = residue[c] == '0;
+        head_id_late = head_id[c];
+      end else if (residue[c] == '0) begin
+        mcast_head.advance_valid <= 1'b1;
+        mcast_head.advance_class <= class_t'(c);
+        head_leaves(c);
+      end
+      if (force_claim_class >= 0) begin
+        force_claim_class = -1;
+        force_claim_done  = cycle;
+      end
+    end else if (uc.size() > 0) begin
+      plan.voq = uc[below(uc.size())];
+      holds[plan.voq]++;
+    end else begin
+      return;
+    end
+    planned.push_back(plan);
+  endtask
+
+  function automatic bit force_claim_class_set();
+    return force_claim_class >= 0;
+  endfunction
+
+  // Deliveries of one issued matching, in issue order per output and class
+  task automatic deliver(int unsigned id, int c, port_mask_t outputs);
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      int v;
+      if (!outputs[j]) continue;
+      v = int'(voq_index(port_t'(j), class_t'(c)));
+      if (expect_order[v].size() == 0 || expect_order[v][0] != id)
+        fail($sformatf(
+             "cell %0d reaches output %0d class %0d out of order (expected cell %0d)",
+             id,
+             j,
+             c,
+             expect_order[v].size() > 0 ? int'(expect_order[v][0]) : -1
+             ));
+      void'(expect_order[v].pop_front());
+    end
+  endtask
+
+  task automatic drive_mcast_sched(phase_t next_phase);
+    issue_in_t [NUM_PORTS-1:0] by_input;
+    issue_out_t [NUM_PORTS-1:0] by_output;
+    bit plane;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      by_input[p]  = issue_in_t'(next_random(rng));
+      by_output[p] = issue_out_t'(next_random(rng));
+    end
+    by_input[PORT].valid = 1'b0;
+    issue.valid <= 1'b0;
+    issue.by_input <= by_input;
+    issue.by_output <= by_output;
+    mcast_head.claim_valid <= 1'b0;
+    mcast_head.claim_outputs <= port_mask_t'(next_random(rng));
+    mcast_head.claim_first <= 1'b0;
+    mcast_head.advance_valid <= 1'b0;
+    mcast_head.remove_valid <= 1'b0;
+    mcast_head.remove_outputs <= port_mask_t'(next_random(rng));
+    mcast_head.issue_addr <= ib_addr_t'(next_random(rng));
+    if (in_reset) return;
+
+    if (late_claim) begin
+      mcast_head.claim_valid   <= 1'b1;
+      mcast_head.claim_class   <= class_t'(late_class);
+      mcast_head.claim_outputs <= late_outputs;
+      mcast_head.claim_first   <= late_first;
+      if (late_advance) begin
+        mcast_head.advance_valid <= 1'b1;
+        mcast_head.advance_class <= class_t'(late_class);
+        head_leaves(late_class);
+      end
+      late_claim = 1'b0;
+    end
+
+    if (next_phase != ISSUE_PHASE_A && next_phase != ISSUE_PHASE_B) return;
+    plane = next_phase == ISSUE_PHASE_B;
+    issue.valid <= 1'b1;
+    issue.plane <= plane;
+
+    if (planned.size() > 0 && planned[0].issue_cycle == cycle) begin
+      plan_t plan;
+      plan = planned.pop_front();
+      by_input[PORT].valid = 1'b1;
+      by_input[PORT].tclass = plan.mcast ? class_t'(plan.mclass) : class_t'(plan.voq % NUM_CLASSES);
+      by_input[PORT].dest = plan.mcast ? port_t'(below(NUM_PORTS)) :
+          port_t'(plan.voq / NUM_CLASSES);
+      by_input[PORT].mcast = plan.mcast;
+      issue.by_input <= by_input;
+      if (plan.mcast) begin
+        expect_beat_t item;
+        mcast_head.issue_addr <= mc_addr[plan.id];
+        deliver(plan.id, plan.mclass, plan.outputs);
+        for (int b = 0; b < BEATS; b++) begin
+          item.cycle = cycle + longint'(IB_RD_LAT) + longint'(b);
+          item.id = plan.id;
+          item.beat = b;
+          item.corrupt = 1'b0;
+          expect_plane[plane].push_back(item);
+        end
+        mc_issues++;
+      end else begin
+        holds[plan.voq]--;
+        issue_cell(plan.voq, plane, cycle);
+      end
+    end else if (planned.size() > 0 && planned[0].issue_cycle < cycle) begin
+      fail("planned matching missed its issue");
+    end
+
+    if (profile.issue && chance(profile.issue_percent)) decide(plane);
+  endtask
+
+  // Heads as the DUT shows them in the cycle that ended
+  task automatic check_heads();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      bit shown;
+      shown = mcast_head.head_valid[c] === 1'b1;
+      if (advance_at[c] >= 0 && cycle == advance_at[c] + 1 && shown)
+        fail($sformatf("class %0d head still shown after its advance", c));
+      if (head_id[c] >= 0) begin
+        if (!shown && !(late_claim && late_advance && late_class == c))
+          fail($sformatf("class %0d head withdrawn without an advance", c));
+        if (shown && mcast_head.head_addr[c] !== mc_addr[head_id[c]])
+          fail($sformatf("class %0d head address changed", c));
+        continue;
+      end
+      if (!shown) begin
+        if (voq_cells[NUM_VOQ+c].size() > 0) begin
+          head_wait[c]++;
+          if (head_wait[c] > HEAD_WAIT_LIMIT)
+            fail($sformatf("class %0d head not shown for %0d cycles", c, head_wait[c]));
+        end
+        continue;
+      end
+      if (advance_at[c] >= 0 && cycle == advance_at[c]) continue;
+      if (voq_cells[NUM_VOQ+c].size() == 0) fail($sformatf("class %0d head of an empty queue", c));
+      if (advance_at[c] >= 0 && cycle < advance_at[c] + 3)
+        fail($sformatf("class %0d head shown %0d cycles after the advance", c, cycle - advance_at[c]
+             ));
+      head_id[c] = voq_cells[NUM_VOQ+c][0];
+      if (mcast_head.head_fanout[c] !== cells[head_id[c]].info.fanout)
+        fail($sformatf(
+             "class %0d head fanout %h, cell %0d has %h",
+             c,
+             mcast_head.head_fanout[c],
+             head_id[c],
+             cells[head_id[c]].info.fanout
+             ));
+      if (gap_from[c] >= 0 && cycle - gap_from[c] > longint'(max_head_gap))
+        max_head_gap = int'(cycle - gap_from[c]);
+      mc_addr[head_id[c]] = mcast_head.head_addr[c];
+      residue[c] = cells[head_id[c]].info.fanout;
+      head_claimed[c] = 1'b0;
+      head_wait[c] = 0;
+      mc_heads++;
+    end
+  endtask
+
+  // Order counts against the model, modulo their wrap
+  task automatic check_order_counts(string where);
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      if (int'(u_buffer.u_order.enqueued[v]) != (a_model[v] % (1 << BARRIER_BITS)) ||
+          int'(u_buffer.u_order.claimed[v]) != (c_model[v] % (1 << BARRIER_BITS)))
+        fail($sformatf(
+             "%s: VOQ %0d order counts %0d/%0d, model %0d/%0d",
+             where,
+             v,
+             u_buffer.u_order.enqueued[v],
+             u_buffer.u_order.claimed[v],
+             a_model[v],
+             c_model[v]
+             ));
+    end
+  endtask
+
   // Matchings: plane A on ISSUE_PHASE_A, plane B on ISSUE_PHASE_B, from the
   // schedulable counts only
   task automatic drive_issue(phase_t next_phase);
@@ -669,6 +1099,10 @@ module mcq_ingress_buffer_tb;
     int candidates[$];
     int voq;
     bit plane;
+    if (mcast_sched_on) begin
+      drive_mcast_sched(next_phase);
+      return;
+    end
     for (int p = 0; p < NUM_PORTS; p++) begin
       by_input[p]  = issue_in_t'(next_random(rng));
       by_output[p] = issue_out_t'(next_random(rng));
@@ -710,6 +1144,7 @@ module mcq_ingress_buffer_tb;
     if (voq_cells[voq].size() == 0) fail($sformatf("model queue %0d empty at issue", voq));
     sched[voq]--;
     id = voq_cells[voq].pop_front();
+    deliver(id, voq % NUM_CLASSES, port_mask_t'(1) << (voq / NUM_CLASSES));
     cells[id].state = CELL_ISSUED;
     record(EV_ISSUE, id, cells[id].info.tclass, queue_t'(voq), cells[id].info.lossless);
     for (int b = 0; b < BEATS; b++) begin
@@ -805,6 +1240,20 @@ module mcq_ingress_buffer_tb;
         record(EV_COMMIT, id, cells[id].info.tclass, cells[id].queue_index,
                cells[id].info.lossless);
         commit_order.push_back(id);
+        if (cells[id].info.mcast) begin
+          for (int j = 0; j < NUM_PORTS; j++) begin
+            int v;
+            if (!cells[id].info.fanout[j]) continue;
+            v = int'(voq_index(port_t'(j), cells[id].info.tclass));
+            a_model[v]++;
+            expect_order[v].push_back(id);
+          end
+          mc_reads_left[id] = 0;
+          mc_left_head[id]  = 1'b0;
+        end else begin
+          barrier_of[id] = a_model[cells[id].queue_index];
+          expect_order[cells[id].queue_index].push_back(id);
+        end
       end else if (cells[id].state == CELL_RECEIVING) begin
         fail($sformatf("cell %0d ended before its verdict", id));
       end
@@ -842,6 +1291,15 @@ module mcq_ingress_buffer_tb;
       if (sched[v] > len_model[v])
         fail($sformatf(
              "schedulable count of VOQ %0d is %0d with %0d cells", v, sched[v], len_model[v]));
+      if (sched[v] > releasable(v))
+        fail($sformatf(
+             "VOQ %0d released a cell behind an unclaimed multicast cell (count %0d, %0d releasable)",
+             v,
+             sched[v],
+             releasable(
+                 v
+             )
+             ));
     end
   endtask
 
@@ -860,7 +1318,8 @@ module mcq_ingress_buffer_tb;
           fail($sformatf("plane %0d beat %0d of cell %0d missing", p, item.beat, item.id));
         if (beat.sop !== (item.beat == 0) || beat.eop !== (item.beat == BEATS - 1))
           fail("read-out framing");
-        if (beat.tclass !== record_of.info.tclass || beat.mcast !== 1'b0) fail("read-out class");
+        if (beat.tclass !== record_of.info.tclass || beat.mcast !== record_of.info.mcast)
+          fail("read-out class");
         if (corrupt_cell == int'(item.id) && corrupt_double_beat == int'(item.beat)) begin
           if (beat.poison !== 1'b1) fail("double-bit error not flagged as poison");
         end else begin
@@ -869,7 +1328,11 @@ module mcq_ingress_buffer_tb;
           if (beat.data !== record_of.data[item.beat])
             fail($sformatf("plane %0d beat %0d of cell %0d data", p, item.beat, item.id));
         end
-        if (item.beat == BEATS - 1) begin
+        if (item.beat == BEATS - 1 && record_of.info.mcast) begin
+          cells_read++;
+          mc_reads_left[item.id]--;
+          if (mc_reads_left[item.id] == 0 && mc_left_head[item.id]) mcast_cell_done(item.id);
+        end else if (item.beat == BEATS - 1) begin
           cells_read++;
           cells[item.id].state = CELL_DONE;
           record(EV_FREE, item.id, record_of.info.tclass, record_of.queue_index,
@@ -927,6 +1390,7 @@ module mcq_ingress_buffer_tb;
       check_events();
       check_counts();
       check_readout();
+      check_heads();
       check_credits();
       run_decision_checks();
     end
@@ -984,24 +1448,22 @@ module mcq_ingress_buffer_tb;
     end
     for (int v = 0; v < NUM_VOQ; v++) begin
       int want;
-      want = (len_model[v] < SCHED_COUNT_MAX) ? len_model[v] : SCHED_COUNT_MAX;
+      want = (releasable(v) < SCHED_COUNT_MAX) ? releasable(v) : SCHED_COUNT_MAX;
       if (sched[v] != want)
         fail($sformatf("%s: VOQ %0d count %0d, length %0d", where, v, sched[v], len_model[v]));
     end
     if (commit_order.size() != 0)
       fail($sformatf("%s: %0d commits not reported", where, commit_order.size()));
     check_owner_tags(where);
+    check_order_counts(where);
     profile = saved;
   endtask
 
-  // Owner tags and multicast fields read through the RAM models: below the
-  // bump counter every valid tag is a queued cell of its queue, and each
-  // multicast queue holds the fanouts of its cells with a reference count of one
+  // Owner tags read through the RAM model: below the bump counter every valid
+  // tag is a queued cell of its queue
   task automatic check_owner_tags(string where);
 `ifndef MCQ_ASAP7_MACROS
     int tag_count[NUM_QUEUES];
-    port_mask_t stored_fanout[NUM_MCQ][$];
-    port_mask_t model_fanout[NUM_MCQ][$];
     int unsigned bump;
     bump = int'(u_buffer.u_alloc.bump);
     foreach (tag_count[q]) tag_count[q] = 0;
@@ -1013,17 +1475,6 @@ module mcq_ingress_buffer_tb;
       if (int'(tag.queue_index) >= NUM_QUEUES)
         fail($sformatf("%s: address %0d tagged for queue %0d", where, a, tag.queue_index));
       tag_count[tag.queue_index]++;
-      if (int'(tag.queue_index) >= NUM_VOQ) begin
-        stored_fanout[int'(tag.queue_index)-NUM_VOQ].push_back(
-            u_buffer.u_queue.u_fanout.g_model.memory[a]);
-        if (u_buffer.u_queue.u_refcount.g_model.memory[a] != 1)
-          fail($sformatf(
-               "%s: multicast buffer %0d reference count %0d",
-               where,
-               a,
-               u_buffer.u_queue.u_refcount.g_model.memory[a]
-               ));
-      end
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (tag_count[q] != len_model[q])
@@ -1034,15 +1485,6 @@ module mcq_ingress_buffer_tb;
              q,
              len_model[q]
              ));
-    end
-    for (int m = 0; m < NUM_MCQ; m++) begin
-      foreach (voq_cells[NUM_VOQ+m][k]) begin
-        model_fanout[m].push_back(cells[voq_cells[NUM_VOQ+m][k]].info.fanout);
-      end
-      stored_fanout[m].sort();
-      model_fanout[m].sort();
-      if (stored_fanout[m] != model_fanout[m])
-        fail($sformatf("%s: multicast queue %0d fanouts differ", where, m));
     end
 `endif
   endtask
@@ -1060,7 +1502,8 @@ module mcq_ingress_buffer_tb;
     forever begin
       int left;
       left = 0;
-      for (int v = 0; v < NUM_VOQ; v++) left += len_model[v];
+      for (int q = 0; q < NUM_QUEUES; q++) left += len_model[q];
+      left += planned.size();
       if (left == 0 && !drv_active) break;
       if (waited++ > 20000)
         fail($sformatf("%s: queues did not drain (%0d cells left)", where, left));
@@ -1091,6 +1534,8 @@ module mcq_ingress_buffer_tb;
     p.class_focus = -1;
     p.issue_focus = -1;
     p.sweep = 0;
+    p.remove_percent = 0;
+    p.mcast_issue_percent = 50;
     return p;
   endfunction
 
@@ -1127,6 +1572,23 @@ module mcq_ingress_buffer_tb;
     expect_plane[0].delete();
     expect_plane[1].delete();
     cells.delete();
+    planned.delete();
+    foreach (holds[v]) holds[v] = 0;
+    foreach (a_model[v]) a_model[v] = 0;
+    foreach (c_model[v]) c_model[v] = 0;
+    foreach (expect_order[v]) expect_order[v].delete();
+    foreach (head_id[c]) head_id[c] = -1;
+    foreach (advance_at[c]) advance_at[c] = -1;
+    foreach (gap_from[c]) gap_from[c] = -1;
+    foreach (head_wait[c]) head_wait[c] = 0;
+    foreach (residue[c]) residue[c] = '0;
+    foreach (head_claimed[c]) head_claimed[c] = 1'b0;
+    mc_reads_left.delete();
+    mc_left_head.delete();
+    mc_addr.delete();
+    barrier_of.delete();
+    late_claim = 1'b0;
+    force_claim_class = -1;
     last_verdict_valid = 1'b0;
     idle_left = 0;
   endfunction
@@ -1173,10 +1635,10 @@ module mcq_ingress_buffer_tb;
   task automatic corrupt_link(longint at_cycle, logic [PTR_CODE_W-1:0] mask);
     @(negedge clk);
     while (cycle < at_cycle) @(negedge clk);
-    forced_pointer = u_buffer.u_queue.link_read_code ^ mask;
-    force u_buffer.u_queue.link_read_code = forced_pointer;
+    forced_link = u_buffer.u_queue.link_ram_word ^ LINK_W'(mask);
+    force u_buffer.u_queue.link_ram_word = forced_link;
     @(negedge clk);
-    release u_buffer.u_queue.link_read_code;
+    release u_buffer.u_queue.link_ram_word;
   endtask
 
   // The next free-list entry read ahead by the allocator
@@ -1275,6 +1737,7 @@ module mcq_ingress_buffer_tb;
     profile.mcast_percent = 1;
     profile.drop_credit_percent = 2;
     profile.overrun_percent = 2;
+    mcast_sched_on = 1'b1;
 
     // Full rate: one cell per slot in, two matchings per slot out
     profile.issue_percent = 100;
@@ -1619,6 +2082,236 @@ module mcq_ingress_buffer_tb;
     end
   endtask
 
+  // Unicast and multicast mixed: heads, claims split over matchings,
+  // removals, empty residues, lossless classes, a buffer kept nearly full so
+  // that freed addresses are reused at once, and core resets in mid-traffic
+  task automatic test_mcast();
+    mcast_sched_on = 1'b1;
+    class_cfg[0].alpha_exp = 4'sd1;
+    class_cfg[0].beta_exp = 4'sd2;
+    class_cfg[1].alpha_exp = 4'sd0;
+    class_cfg[1].beta_exp = 4'sd1;
+    class_cfg[2].alpha_exp = -4'sd1;
+    class_cfg[2].beta_exp = 4'sd0;
+    class_cfg[5].lossless = 1'b1;
+    class_cfg[5].ll_credits = IB_COUNT_W'(40);
+    class_cfg[6].lossless = 1'b1;
+    class_cfg[6].ll_credits = IB_COUNT_W'(48);
+    class_cfg[7].lossless = 1'b1;
+    class_cfg[7].ll_credits = IB_COUNT_W'(24);
+    apply_config();
+    run_for(4);
+    set_port_up(1'b1);
+    settle("advertisement");
+
+    profile.send = 1;
+    profile.issue = 1;
+    profile.idle_percent = 10;
+    profile.gap_percent = 5;
+    profile.abort_percent = 2;
+    profile.mcast_percent = 30;
+    profile.drop_credit_percent = 2;
+    profile.overrun_percent = 1;
+    profile.remove_percent = 3;
+    profile.mcast_issue_percent = 50;
+    profile.issue_percent = 100;
+    run_for(run_cycles / 5);
+    settle("mixed");
+
+    // Nearly full buffer: every address is reused soon after its free
+    for (int c = 0; c < 5; c++) begin
+      class_cfg[c].alpha_exp = 4'sd7;
+      class_cfg[c].beta_exp  = 4'sd7;
+    end
+    apply_config();
+    profile.idle_percent  = 0;
+    profile.issue_percent = 25;
+    run_for(run_cycles / 5);
+    if (max_stored < SHARED_CELLS - 40)
+      fail($sformatf("buffer only reached %0d cells", max_stored));
+    settle("nearly full");
+
+    // Mostly multicast, claimed one output at a time
+    profile.issue_percent = 100;
+    profile.mcast_percent = 70;
+    profile.mcast_issue_percent = 80;
+    run_for(run_cycles / 5);
+    settle("mostly multicast");
+
+    for (int k = 0; k < 3; k++) begin
+      run_for(200 + below(100));
+      core_reset(1 + below(4));
+      set_port_up(1'b1);
+    end
+    profile.mcast_percent = 30;
+    run_for(run_cycles / 5);
+    drain("end");
+
+    if (mc_claims == 0 || mc_empty_frees == 0 || mc_removes == 0 || mc_issues == 0
+        || cells_aborted == 0 || sops_after_reset < 1)
+      fail("a stimulus class was not exercised");
+    if (max_head_gap > 5)
+      fail($sformatf("next head shown %0d cycles after an advance", max_head_gap));
+  endtask
+
+  function automatic cell_info_t directed_cell(bit mcast, int dest, port_mask_t fanout, int tclass);
+    cell_info_t info;
+    info = '0;
+    info.mcast = mcast;
+    info.dest = port_t'(dest);
+    info.fanout = fanout;
+    info.tclass = class_t'(tclass);
+    return info;
+  endfunction
+
+  // Send the directed cells queued in directed_info and wait for them
+  task automatic send_directed();
+    profile_t saved;
+    saved = profile;
+    profile.send = 1;
+    profile.idle_percent = 0;
+    profile.gap_percent = 0;
+    profile.abort_percent = 0;
+    while (directed_info.size() > 0) @(posedge clk);
+    profile.send = 0;
+    while (drv_active) @(posedge clk);
+    repeat (8) @(posedge clk);
+    profile = saved;
+  endtask
+
+  task automatic claim_head(int c, bit late);
+    int unsigned waited;
+    force_claim_class = c;
+    force_claim_late = late;
+    profile.issue = 1;
+    waited = 0;
+    while (force_claim_class >= 0) begin
+      @(posedge clk);
+      if (waited++ > 200) fail($sformatf("class %0d head could not be claimed", c));
+    end
+    force_claim_late = 1'b0;
+    profile.issue = 0;
+  endtask
+
+  task automatic wait_head(int c);
+    int unsigned waited;
+    waited = 0;
+    while (head_id[c] < 0) begin
+      @(posedge clk);
+      if (waited++ > 100) fail($sformatf("class %0d head not shown", c));
+    end
+  endtask
+
+  // Directed order cases
+  task automatic test_order();
+    int v;
+    int unsigned incs_before;
+    longint first_inc;
+    longint last_inc;
+    int unsigned target;
+    port_mask_t all_but_low;
+    mcast_sched_on = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_cfg[c].alpha_exp = 4'sd7;
+      class_cfg[c].beta_exp  = 4'sd7;
+    end
+    apply_config();
+    run_for(4);
+    set_port_up(1'b1);
+    settle("advertisement");
+    profile.issue_percent = 100;
+    profile.mcast_issue_percent = 100;
+
+    // A unicast cell behind a multicast cell naming its output waits for the claim
+    v = int'(voq_index(port_t'(1), class_t'(0)));
+    directed_info.push_back(directed_cell(1'b1, 0, port_mask_t'(2), 0));
+    directed_info.push_back(directed_cell(1'b0, 1, '0, 0));
+    directed_info.push_back(directed_cell(1'b0, 2, '0, 0));
+    send_directed();
+    wait_head(0);
+    run_for(100);
+    if (sched[v] != 0) fail("unicast cell released before the multicast cell ahead was claimed");
+    if (sched[int'(voq_index(port_t'(2), class_t'(0)))] != 1)
+      fail("unicast cell to an output the multicast cell does not name was held");
+    claim_head(0, 1'b0);
+    run_for(12);
+    if (sched[v] != 1) fail("unicast cell not released within 12 cycles of the claim");
+    drain("after the first claim");
+
+    // The claim lands around the enqueue that installs the frontier: sweep
+    // its cycle over both parities
+    for (int offset = 0; offset < 16; offset++) begin
+      directed_info.push_back(directed_cell(1'b1, 0, port_mask_t'(2), 1));
+      send_directed();
+      wait_head(1);
+      directed_info.push_back(directed_cell(1'b0, 1, '0, 1));
+      fork
+        send_directed();
+        begin
+          while (drove_sop == 1'b0) @(posedge clk);
+          repeat (offset / 2 + 2) @(posedge clk);
+          claim_head(1, offset[0]);
+        end
+      join
+      settle($sformatf("claim at offset %0d", offset));
+      drain($sformatf("drain at offset %0d", offset));
+    end
+
+    // Walker race: many VOQs become ready at once behind a claim while the
+    // next multicast cell names the same outputs
+    if (NUM_PORTS >= 4) begin
+      all_but_low = '1;
+      all_but_low[1:0] = 2'b00;
+      directed_info.push_back(directed_cell(1'b1, 0, port_mask_t'(2), 2));
+      directed_info.push_back(directed_cell(1'b1, 0, all_but_low, 2));
+      for (int j = 2; j < NUM_PORTS; j++) begin
+        directed_info.push_back(directed_cell(1'b0, j, '0, 2));
+        directed_info.push_back(directed_cell(1'b0, j, '0, 2));
+      end
+      directed_info.push_back(directed_cell(1'b1, 0, all_but_low, 2));
+      for (int j = 2; j < NUM_PORTS; j++) directed_info.push_back(directed_cell(1'b0, j, '0, 2));
+      send_directed();
+      profile.issue = 1;
+      drain("walker race");
+      profile.issue = 0;
+    end
+
+    // Release rate: every output's VOQ holds cells behind one multicast cell,
+    // which is then claimed whole
+    directed_info.push_back(directed_cell(1'b1, 0, '1, 3));
+    for (int k = 0; k < 8; k++) begin
+      for (int j = 0; j < NUM_PORTS; j++) directed_info.push_back(directed_cell(1'b0, j, '0, 3));
+    end
+    send_directed();
+    wait_head(3);
+    target = 8 * NUM_PORTS;
+    incs_before = 0;
+    for (int j = 0; j < NUM_PORTS; j++)
+      incs_before += sched[int'(voq_index(port_t'(j), class_t'(3)))];
+    if (incs_before != 0) fail("cells released before the multicast cell ahead was claimed");
+    claim_head(3, 1'b0);
+    first_inc = -1;
+    last_inc  = -1;
+    for (int waited = 0; waited < 20 * target; waited++) begin
+      int total;
+      @(posedge clk);
+      total = 0;
+      for (int j = 0; j < NUM_PORTS; j++) total += sched[int'(voq_index(port_t'(j), class_t'(3)))];
+      if (total > 0 && first_inc < 0) first_inc = cycle;
+      if (total == int'(target)) begin
+        last_inc = cycle;
+        break;
+      end
+    end
+    if (last_inc < 0) fail("released cells did not all reach the schedulable counts");
+    $display("release rate: %0d cells in %0d cycles, %.2f per slot", target, last_inc - first_inc,
+             4.0 * real'(target - 1) / real'(last_inc - first_inc));
+    if (4.0 * real'(target - 1) / real'(last_inc - first_inc) < 2.0)
+      fail("walker released fewer than two cells per slot");
+    profile.issue = 1;
+    drain("end");
+  endtask
+
   task automatic run_test();
     case (test)
       "random": test_random();
@@ -1627,6 +2320,8 @@ module mcq_ingress_buffer_tb;
       "credits": test_credits();
       "ecc": test_ecc();
       "thresholds": test_thresholds();
+      "mcast": test_mcast();
+      "order": test_order();
       default: fail($sformatf("unknown test %s", test));
     endcase
     if (test != "ecc" && (ecc_corrected_seen != 0 || ecc_uncorrected_seen != 0
@@ -1653,6 +2348,13 @@ module mcq_ingress_buffer_tb;
     in_reset = 1'b1;
     rst_n = 1'b0;
     forced_voq = -1;
+    mcast_sched_on = 1'b0;
+    force_claim_late = 1'b0;
+    foreach (head_id[c]) head_id[c] = -1;
+    foreach (advance_at[c]) advance_at[c] = -1;
+    foreach (gap_from[c]) gap_from[c] = -1;
+    late_claim = 1'b0;
+    force_claim_class = -1;
     port_up = 1'b0;
     corrupt_cell = -1;
     corrupt_double_beat = -1;
@@ -1671,6 +2373,16 @@ module mcq_ingress_buffer_tb;
     rx_cell.info <= '0;
     rx_cell.beat_data <= '0;
     issue.plane <= 1'b0;
+    mcast_head.advance_valid <= 1'b0;
+    mcast_head.advance_class <= '0;
+    mcast_head.claim_valid <= 1'b0;
+    mcast_head.claim_class <= '0;
+    mcast_head.claim_outputs <= '0;
+    mcast_head.claim_first <= 1'b0;
+    mcast_head.remove_valid <= 1'b0;
+    mcast_head.remove_class <= '0;
+    mcast_head.remove_outputs <= '0;
+    mcast_head.issue_addr <= '0;
     $display("%s seed %s port %0d", test_name(), seed_name, PORT);
     core_reset(5);
     run_test();

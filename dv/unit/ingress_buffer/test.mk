@@ -9,11 +9,13 @@ INGRESS_BUFFER_FILES := \
 	rtl/if/mcq_admit_if.sv \
 	rtl/if/mcq_issue_if.sv \
 	rtl/if/mcq_sched_count_if.sv \
+	rtl/if/mcq_mcast_head_if.sv \
 	rtl/if/mcq_beat_if.sv \
 	rtl/if/mcq_event_if.sv \
 	rtl/common/mcq_secded_enc.sv \
 	rtl/common/mcq_secded_dec.sv \
 	rtl/common/mcq_fifo.sv \
+	rtl/common/mcq_rr_pick.sv \
 	rtl/common/mcq_ram_asap7_pkg.sv \
 	rtl/common/mcq_ram_1p.sv \
 	rtl/common/mcq_ram_1r1w.sv \
@@ -37,17 +39,23 @@ INGRESS_BUFFER_FILES := \
 	rtl/ingress/mcq_ingress_buffer_alloc.sv \
 	rtl/ingress/mcq_ingress_buffer_queue.sv \
 	rtl/ingress/mcq_ingress_buffer_read.sv \
+	rtl/ingress/mcq_ingress_buffer_mcast.sv \
+	rtl/ingress/mcq_ingress_order.sv \
 	rtl/ingress/mcq_ingress_buffer.sv \
 	rtl/common/mcq_fifo_chk.sv \
 	rtl/common/mcq_ram_1p_chk.sv \
 	rtl/common/mcq_ram_1r1w_chk.sv \
 	rtl/ingress/mcq_admission_chk.sv \
 	rtl/ingress/mcq_ingress_buffer_chk.sv \
+	rtl/ingress/mcq_ingress_buffer_mcast_chk.sv \
+	rtl/ingress/mcq_ingress_order_chk.sv \
 	rtl/common/mcq_fifo_bind.sv \
 	rtl/common/mcq_ram_1p_bind.sv \
 	rtl/common/mcq_ram_1r1w_bind.sv \
 	rtl/ingress/mcq_admission_bind.sv \
 	rtl/ingress/mcq_ingress_buffer_bind.sv \
+	rtl/ingress/mcq_ingress_buffer_mcast_bind.sv \
+	rtl/ingress/mcq_ingress_order_bind.sv \
 	dv/unit/common/mcq_unit_random_pkg.sv \
 	dv/unit/ingress_buffer/mcq_ingress_buffer_tb.sv
 
@@ -138,3 +146,32 @@ ingress_buffer_thresholds_p8_FILES := $(INGRESS_BUFFER_FILES)
 ingress_buffer_thresholds_p8_CPP :=
 ingress_buffer_thresholds_p8_DEFINES := MCQ_NUM_PORTS=8
 ingress_buffer_thresholds_p8_ARGS := +test=thresholds +seed=iris_mole +verilator+quiet
+
+# Unicast and multicast mixed: heads, claims over several matchings,
+# removals, empty residues, lossless credits at free, a nearly full buffer
+UNIT_TESTS += ingress_buffer_mcast_p8
+ingress_buffer_mcast_p8_BUILD := ingress/buffer_p8
+ingress_buffer_mcast_p8_TOP := mcq_ingress_buffer_tb
+ingress_buffer_mcast_p8_FILES := $(INGRESS_BUFFER_FILES)
+ingress_buffer_mcast_p8_CPP :=
+ingress_buffer_mcast_p8_DEFINES := MCQ_NUM_PORTS=8
+ingress_buffer_mcast_p8_ARGS := +test=mcast +seed=mcast_mix_8p +cycles=100000 +verilator+quiet
+
+UNIT_TESTS += ingress_buffer_mcast_p4
+ingress_buffer_mcast_p4_BUILD := ingress/buffer_p4
+ingress_buffer_mcast_p4_TOP := mcq_ingress_buffer_tb
+ingress_buffer_mcast_p4_FILES := $(INGRESS_BUFFER_FILES)
+ingress_buffer_mcast_p4_CPP :=
+ingress_buffer_mcast_p4_DEFINES := MCQ_NUM_PORTS=4
+ingress_buffer_mcast_p4_ARGS := +test=mcast +seed=mcast_mix_4p +cycles=60000 +verilator+quiet
+
+# Order between unicast and multicast: a cell waiting for the claim ahead,
+# claims around the enqueue that installs the frontier, the walker race, and
+# the release rate
+UNIT_TESTS += ingress_buffer_order_p8
+ingress_buffer_order_p8_BUILD := ingress/buffer_p8
+ingress_buffer_order_p8_TOP := mcq_ingress_buffer_tb
+ingress_buffer_order_p8_FILES := $(INGRESS_BUFFER_FILES)
+ingress_buffer_order_p8_CPP :=
+ingress_buffer_order_p8_DEFINES := MCQ_NUM_PORTS=8
+ingress_buffer_order_p8_ARGS := +test=order +seed=order_walk_8p +cycles=40000 +verilator+quiet

@@ -1,0 +1,339 @@
+// Order between the unicast and multicast cells of one input. We count per
+// VOQ (output j, class c) the multicast cells enqueued that name j and the
+// claims and removals of j, and a unicast cell joins its VOQ's schedulable
+// count only once the claims have reached the count it saw at enqueue (its
+// barrier). A VOQ holding unreleased cells keeps the first of them, the
+// frontier, in flops, and a round-robin walker releases ready frontiers one
+// per step, following the link RAM on its spare reads to the next frontier.
+//
+// Walker pipeline: pick a ready VOQ and count its frontier as released (P),
+// read the frontier's link entry, or unblock the VOQ if that was its last
+// unreleased cell (Q), install the next cell and its barrier (D). A VOQ is
+// not ready from P to D, so one VOQ is released at most every three cycles.
+//
+// Link RAM read budget per slot: one enqueue link write, up to two dequeue
+// reads on the even phases, and the rest shared by the walker and the
+// multicast head pops. A pop only follows a claim, and a claim means that
+// input sends no unicast cell in that matching, so dequeues and pops together
+// take at most two reads per slot and leave the walker at least two.
+module mcq_ingress_order
+  import mcq_pkg::*;
+  import mcq_ingress_buffer_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Enqueue stage e0, and a commit entering e0 in the next cycle
+    input  logic       enqueue_valid,
+    input  logic       enqueue_mcast,
+    input  voq_t       enqueue_voq,
+    input  class_t     enqueue_class,
+    input  port_mask_t enqueue_fanout,
+    input  ib_addr_t   enqueue_addr,
+    output barrier_t   enqueue_barrier,
+    input  logic       commit_valid,
+
+    // Unicast dequeue stage s1, and the exact VOQ lengths
+    input logic               dequeue_valid,
+    input voq_t               dequeue_voq,
+    input len_t [NUM_VOQ-1:0] voq_len,
+
+    // Link RAM spare read, answered in the next cycle
+    input  logic         pop_waiting,
+    output logic         walk_read_valid,
+    output ib_addr_t     walk_read_addr,
+    output logic         walk_link_used,
+    input  ib_addr_t     link_next,
+    input  link_fields_t link_fields,
+
+    // Claims and removals from the multicast scheduler
+    input logic       claim_valid,
+    input class_t     claim_class,
+    input port_mask_t claim_outputs,
+    input logic       remove_valid,
+    input class_t     remove_class,
+    input port_mask_t remove_outputs,
+
+    output port_mask_t [NUM_CLASSES-1:0] order_block,
+    output port_mask_t [NUM_CLASSES-1:0] order_single,
+
+    mcq_sched_count_if.buffer count
+);
+
+  localparam len_t SCHED_LIMIT = len_t'(SCHED_COUNT_MAX);
+  localparam int unsigned INC_DEPTH = 2;
+  localparam int unsigned INC_COUNT_W = $clog2(INC_DEPTH + 1);
+
+  // Counts per VOQ
+  barrier_t   [    NUM_VOQ-1:0] enqueued;
+  barrier_t   [    NUM_VOQ-1:0] claimed;
+  len_t       [    NUM_VOQ-1:0] released;
+  logic       [    NUM_VOQ-1:0] below_limit;
+
+  // Frontiers
+  logic       [    NUM_VOQ-1:0] blocked;
+  logic       [    NUM_VOQ-1:0] moving;
+  ib_addr_t   [    NUM_VOQ-1:0] front_addr;
+  barrier_t   [    NUM_VOQ-1:0] front_barrier;
+  logic       [    NUM_VOQ-1:0] ready;
+
+  // Registered claims and removals
+  logic                         claim_q_valid;
+  class_t                       claim_q_class;
+  port_mask_t                   claim_q_outputs;
+  logic                         remove_q_valid;
+  class_t                       remove_q_class;
+  port_mask_t                   remove_q_outputs;
+
+  // Enqueue decision
+  logic                         enqueue_unicast;
+  logic                         enqueue_blocked;
+  logic                         enqueue_release;
+  logic                         enqueue_install;
+  logic                         enqueue_inc;
+
+  // Walker
+  logic                         walk_go;
+  logic       [    NUM_VOQ-1:0] walk_grant;
+  logic                         pick_valid;
+  voq_t                         pick_voq;
+  logic                         pick_inc;
+  voq_t                         walk_ptr;
+  logic                         q_valid;
+  voq_t                         q_voq;
+  len_t                         q_unreleased;
+  logic                         q_last;
+  logic                         d_valid;
+  voq_t                         d_voq;
+
+  // Schedulable count increments
+  logic                         dequeue_topup;
+  logic                         inc_push;
+  logic                         inc_pop;
+  voq_t                         inc_head;
+  logic                         inc_empty;
+  logic                         inc_full;
+  logic                         inc_valid;
+  voq_t                         inc_voq;
+
+  // The FIFO count is for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [INC_COUNT_W-1:0] inc_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic voq_t encode(logic [NUM_VOQ-1:0] one_hot);
+    voq_t index;
+    index = '0;
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      if (one_hot[v]) begin
+        index = index | voq_t'(v);
+      end
+    end
+    return index;
+  endfunction
+
+  // Claims and removals take effect one cycle after they are presented
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      claim_q_valid  <= 1'b0;
+      remove_q_valid <= 1'b0;
+    end else begin
+      claim_q_valid  <= claim_valid;
+      remove_q_valid <= remove_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    claim_q_class    <= claim_class;
+    claim_q_outputs  <= claim_outputs;
+    remove_q_class   <= remove_class;
+    remove_q_outputs <= remove_outputs;
+  end
+
+  // Enqueue: release at once when nothing unreleased is ahead and every
+  // older multicast cell naming the output is claimed for it
+  assign enqueue_unicast = enqueue_valid && !enqueue_mcast;
+  assign enqueue_barrier = enqueued[enqueue_voq];
+  assign enqueue_blocked = blocked[enqueue_voq];
+  assign enqueue_release = enqueue_unicast && !enqueue_blocked && reached(
+      claimed[enqueue_voq], enqueue_barrier
+  );
+  assign enqueue_install = enqueue_unicast && !enqueue_blocked && !enqueue_release;
+  assign enqueue_inc = enqueue_release && below_limit[enqueue_voq];
+
+  // Readiness is a level, so a claim that lands in the cycle a frontier is
+  // installed is seen in the next cycle
+  always_comb begin
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      ready[v]       = blocked[v] && !moving[v] && reached(claimed[v], front_barrier[v]);
+      below_limit[v] = released[v] < SCHED_LIMIT;
+    end
+  end
+
+  // Walker stage P. It waits while a dequeue or a head pop needs the link
+  // read port in the next cycle, while an enqueue is due (its length update
+  // would be missed by stage Q), and while the increment FIFO is full.
+  assign walk_go = !dequeue_valid && !pop_waiting && !commit_valid && !inc_full;
+
+  mcq_rr_pick #(
+      .N(NUM_VOQ)
+  ) u_pick (
+      .req  (ready & {NUM_VOQ{walk_go}}),
+      .ptr  (walk_ptr),
+      .grant(walk_grant)
+  );
+
+  assign pick_valid = walk_grant != '0;
+  assign pick_voq   = encode(walk_grant);
+  assign pick_inc   = (walk_grant & below_limit) != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_ptr <= '0;
+      q_valid  <= 1'b0;
+      d_valid  <= 1'b0;
+    end else begin
+      if (pick_valid) begin
+        walk_ptr <= pick_voq + 1'b1;
+      end
+      q_valid <= pick_valid;
+      d_valid <= q_valid && !q_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    q_voq <= pick_voq;
+    d_voq <= q_voq;
+  end
+
+  // Stage Q: the released count already holds the frontier, so the VOQ has
+  // another unreleased cell exactly when its length is larger
+  assign walk_read_valid = q_valid;
+  assign walk_read_addr  = front_addr[q_voq];
+  assign walk_link_used  = d_valid;
+  assign q_unreleased    = voq_len[q_voq] - released[q_voq];
+  assign q_last          = q_unreleased == '0;
+
+  // Per-VOQ state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enqueued <= '0;
+      claimed  <= '0;
+      released <= '0;
+      blocked  <= '0;
+      moving   <= '0;
+    end else begin
+      for (int v = 0; v < NUM_VOQ; v++) begin
+        logic   enqueue_hit;
+        logic   dequeue_hit;
+        logic   last_hit;
+        logic   move_hit;
+        logic   mcast_hit;
+        logic   claim_hit;
+        logic   remove_hit;
+        class_t v_class;
+        port_t  v_output;
+
+        v_class = class_t'(v % NUM_CLASSES);
+        v_output = port_t'(v / NUM_CLASSES);
+        enqueue_hit = enqueue_unicast && (enqueue_voq == voq_t'(v));
+        dequeue_hit = dequeue_valid && (dequeue_voq == voq_t'(v));
+        last_hit = q_valid && q_last && (q_voq == voq_t'(v));
+        move_hit = d_valid && (d_voq == voq_t'(v));
+        mcast_hit   = enqueue_valid && enqueue_mcast && (enqueue_class == v_class)
+            && enqueue_fanout[v_output];
+        claim_hit = claim_q_valid && (claim_q_class == v_class) && claim_q_outputs[v_output];
+        remove_hit = remove_q_valid && (remove_q_class == v_class) && remove_q_outputs[v_output];
+
+        enqueued[v] <= enqueued[v] + barrier_t'(mcast_hit);
+        claimed[v] <= claimed[v] + barrier_t'(claim_hit) + barrier_t'(remove_hit);
+        released[v] <= released[v] + len_t'(enqueue_hit && enqueue_release)
+            + len_t'(walk_grant[v]) - len_t'(dequeue_hit);
+
+        if (enqueue_hit && enqueue_install) begin
+          blocked[v] <= 1'b1;
+        end else if (last_hit) begin
+          blocked[v] <= 1'b0;
+        end
+
+        if (walk_grant[v]) begin
+          moving[v] <= 1'b1;
+        end else if (last_hit || move_hit) begin
+          moving[v] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      if (enqueue_unicast && enqueue_install && (enqueue_voq == voq_t'(v))) begin
+        front_addr[v]    <= enqueue_addr;
+        front_barrier[v] <= enqueue_barrier;
+      end else if (d_valid && (d_voq == voq_t'(v))) begin
+        front_addr[v]    <= link_next;
+        front_barrier[v] <= link_fields[BARRIER_W-1:0];
+      end
+    end
+  end
+
+  // Order masks, registered. They lag the counts by one cycle, and the counts
+  // lag a claim by one more, so a claim in cycle t shows in the masks from
+  // t + 3. A new multicast head is presented no earlier than three cycles
+  // after the advance that follows its predecessor's last claim, so a
+  // lagging mask never shows an output to a head that an older unicast cell
+  // must precede. Every other change that raises a mask (a walker pick, an
+  // enqueue) raises it in the same cycle as the state it covers.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_block  <= '0;
+      order_single <= '0;
+    end else begin
+      for (int v = 0; v < NUM_VOQ; v++) begin
+        logic held;
+        held = ready[v] || moving[v] || (released[v] > len_t'(1));
+        order_block[v%NUM_CLASSES][v/NUM_CLASSES]  <= held;
+        order_single[v%NUM_CLASSES][v/NUM_CLASSES] <= !held && (released[v] == len_t'(1));
+      end
+    end
+  end
+
+  // Schedulable count increments: a release while the count is below the
+  // limit, or a top-up when an issue leaves the released count at or above
+  // it. Enqueues (even phases) and dequeues (odd phases) never meet, and the
+  // walker's increments wait in a FIFO for a cycle that neither uses.
+  assign dequeue_topup = dequeue_valid && (released[dequeue_voq] > SCHED_LIMIT);
+  assign inc_push = pick_valid && pick_inc;
+  assign inc_pop = !inc_empty && !enqueue_inc && !dequeue_topup;
+
+  mcq_fifo #(
+      .WIDTH(VOQ_W),
+      .DEPTH(INC_DEPTH)
+  ) u_inc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (inc_push),
+      .push_data(pick_voq),
+      .pop      (inc_pop),
+      .pop_data (inc_head),
+      .empty    (inc_empty),
+      .full     (inc_full),
+      .count    (inc_count)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inc_valid <= 1'b0;
+    end else begin
+      inc_valid <= enqueue_inc || dequeue_topup || inc_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    inc_voq <= enqueue_inc ? enqueue_voq : dequeue_topup ? dequeue_voq : inc_head;
+  end
+
+  assign count.inc_valid = inc_valid;
+  assign count.inc_voq   = inc_voq;
+
+endmodule
