@@ -187,3 +187,61 @@ that the covering test is not in place yet.
      - Unit tests ``csr_regs_p4`` (overcommit flag at and above the limit)
        and ``ingress_buffer_ecc_p8`` (a lost free-list address makes the pool
        one smaller). Returning lost addresses is not built yet.
+   * - 18
+     - Multicast cell M0 {1} waits, then M1 {2..31}, one unicast cell to
+       each of outputs 2 to 31 behind M1, then M2 {2..31}. M1 is claimed for
+       all 30 outputs in one matching and 30 VOQs become ready at once. M2 is
+       claimed for outputs whose ready unicast cells the walker has not yet
+       released, so M2 overtakes them.
+     - high
+     - The head is hidden for output j while VOQ (j, c) is ready, while the
+       walker is moving its frontier, or while it holds more than one
+       released cell not yet issued. Ready VOQs form a vector with a
+       round-robin walker, so nothing overflows.
+     - Unit test ``ingress_buffer_order_p8`` (this case at eight ports,
+       judged by the per-output order check of the bench). The top-level
+       test of the case is not run here.
+   * - 19
+     - An input alternates unicast and multicast cells to one output. The
+       multicast cell waited for the unicast cell to issue, and the next
+       unicast cell for that claim, about 26 cycles per pair.
+     - high
+     - ``order_single`` marks a VOQ with exactly one released cell not yet
+       issued, and the multicast scheduler may then claim the head at its
+       late fill when an older matching in flight holds that cell.
+     - The buffer side is exercised by ``ingress_buffer_mcast_p8`` and
+       ``ingress_buffer_mcast_p4``, whose scheduler model uses the mask
+       that way. The throughput test at the top level is not run here.
+   * - 20
+     - M1 {9, 12} then M2 {9}. M1 is claimed and a reclaim or a port removal
+       takes output 9 from M2 without a claim. The claim count for output 9
+       stays one short and every later unicast cell of that class to output
+       9 waits for ever.
+     - high
+     - Every path that takes an output from a queued multicast cell without a
+       claim advances the claim count. Re-initialization sets it to the
+       enqueue count.
+     - Removal from a head advances the count, covered by
+       ``ingress_buffer_mcast_p8`` and ``ingress_buffer_mcast_p4`` (their
+       settle points compare both counts with the bench's). Not in place:
+       the quarantine reclaim and re-initialization are not built yet.
+   * - 21
+     - A unicast cell blocks in the cycle of the claim that would release
+       it. The claim is compared with a frontier that is not yet installed,
+       and the cell is never released.
+     - high
+     - Readiness is a level, tested every cycle from the claim count and the
+       frontier's barrier. Link and barrier writes of the cycle of a walker
+       read are bypassed to it.
+     - Unit test ``ingress_buffer_order_p8`` (claims swept over 16 cycles
+       around the enqueue, on both phase parities) and the checker
+       assertion that a ready VOQ is picked within a bound.
+   * - 22
+     - A released cell drained by the disable sequence left its schedulable
+       counts up, so after a re-enable a matching dequeued an empty VOQ. The
+       removal of residues also woke a drained frontier.
+     - high
+     - A drain counts as an issue for both counts and clears the VOQ's
+       frontier, blocked state and ready bit before residues are removed.
+     - Not in place: the drain of VOQs for a disabled output is not built
+       yet.

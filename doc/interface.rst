@@ -435,6 +435,14 @@ Where requests meet on one resource, the outcome is:
 * A cell that arrives in the same cycle as a matching takes the last cell of
   its queue joins the queue behind it. A cell can be taken by a matching only
   after its last beat is stored.
+* A unicast cell stored in the same cycle as the claim of the older
+  multicast cell ahead of it, for the same output and class, still leaves
+  after that multicast cell. It becomes eligible for a matching a few cycles
+  after the claim.
+* A multicast cell whose fanout has no port left when it reaches the head of
+  its queue is freed at once, and its lossless credit returns then. Any other
+  multicast cell frees its buffer, and returns its credit, after the last
+  copy has been read out of the input buffer.
 * Cells of different inputs for one output, and cells of different classes,
   have no defined order between them. The matching and the transmit scheduler
   decide it.
