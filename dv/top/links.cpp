@@ -152,6 +152,7 @@ void Downstream::observe(uint64_t cycle, bool port_up, bool valid, bool sop, boo
     msg << "output " << port_ << " cycle " << cycle << ": ";
 
     if (!port_up) {
+        if (up_) low_since_ = cycle;
         // A cell whose first beat left before the fall completes its four
         // beats, and the receiver discards it with everything else it holds
         if (in_cell_ && valid && !sop) {
@@ -164,7 +165,8 @@ void Downstream::observe(uint64_t cycle, bool port_up, bool valid, bool sop, boo
                 ++beat_;
             }
         } else {
-            if (valid) errors_(msg.str() + "cell started while port_up is low");
+            if (valid) errors_(msg.str() + "cell started while port_up is low (low since cycle " +
+                               std::to_string(low_since_) + ")");
             if (in_cell_) {
                 if (!core_reset) errors_(msg.str() + "cell cut short after port_up fell");
                 ++cut_cells_;

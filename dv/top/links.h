@@ -138,6 +138,7 @@ private:
     std::deque<int> extra_;
     std::array<int, kNumClasses> held_{};
     bool up_ = false;
+    uint64_t low_since_ = 0;
     uint64_t cells_ = 0;
     uint64_t cut_cells_ = 0;
 };
