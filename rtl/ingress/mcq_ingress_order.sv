@@ -44,7 +44,10 @@ module mcq_ingress_order
     output ib_addr_t     walk_read_addr,
     output logic         walk_link_used,
     input  ib_addr_t     link_next,
+    // Only the barrier part of the link fields is read here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  link_fields_t link_fields,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Claims and removals from the multicast scheduler
     input logic       claim_valid,
@@ -65,60 +68,53 @@ module mcq_ingress_order
   localparam int unsigned INC_COUNT_W = $clog2(INC_DEPTH + 1);
 
   // Counts per VOQ
-  barrier_t   [    NUM_VOQ-1:0] enqueued;
-  barrier_t   [    NUM_VOQ-1:0] claimed;
-  len_t       [    NUM_VOQ-1:0] released;
-  logic       [    NUM_VOQ-1:0] below_limit;
+  barrier_t [    NUM_VOQ-1:0] enqueued;
+  barrier_t [    NUM_VOQ-1:0] claimed;
+  len_t     [    NUM_VOQ-1:0] released;
+  logic     [    NUM_VOQ-1:0] below_limit;
 
   // Frontiers
-  logic       [    NUM_VOQ-1:0] blocked;
-  logic       [    NUM_VOQ-1:0] moving;
-  ib_addr_t   [    NUM_VOQ-1:0] front_addr;
-  barrier_t   [    NUM_VOQ-1:0] front_barrier;
-  logic       [    NUM_VOQ-1:0] ready;
-
-  // Registered claims and removals
-  logic                         claim_q_valid;
-  class_t                       claim_q_class;
-  port_mask_t                   claim_q_outputs;
-  logic                         remove_q_valid;
-  class_t                       remove_q_class;
-  port_mask_t                   remove_q_outputs;
+  logic     [    NUM_VOQ-1:0] blocked;
+  logic     [    NUM_VOQ-1:0] moving;
+  ib_addr_t [    NUM_VOQ-1:0] front_addr;
+  barrier_t [    NUM_VOQ-1:0] front_barrier;
+  logic     [    NUM_VOQ-1:0] ready;
 
   // Enqueue decision
-  logic                         enqueue_unicast;
-  logic                         enqueue_blocked;
-  logic                         enqueue_release;
-  logic                         enqueue_install;
-  logic                         enqueue_inc;
+  logic                       enqueue_unicast;
+  logic                       enqueue_blocked;
+  logic                       enqueue_release;
+  logic                       enqueue_install;
+  logic                       enqueue_inc;
 
   // Walker
-  logic                         walk_go;
-  logic       [    NUM_VOQ-1:0] walk_grant;
-  logic                         pick_valid;
-  voq_t                         pick_voq;
-  logic                         pick_inc;
-  voq_t                         walk_ptr;
-  logic                         q_valid;
-  voq_t                         q_voq;
-  len_t                         q_unreleased;
-  logic                         q_last;
-  logic                         d_valid;
-  voq_t                         d_voq;
+  logic                       walk_go;
+  logic     [    NUM_VOQ-1:0] walk_grant;
+  logic                       pick_valid;
+  voq_t                       pick_voq;
+  logic                       pick_inc;
+  voq_t                       walk_ptr;
+  logic                       q_valid;
+  voq_t                       q_voq;
+  len_t                       q_unreleased;
+  logic                       q_last;
+  logic                       d_valid;
+  voq_t                       d_voq;
 
   // Schedulable count increments
-  logic                         dequeue_topup;
-  logic                         inc_push;
-  logic                         inc_pop;
-  voq_t                         inc_head;
-  logic                         inc_empty;
-  logic                         inc_full;
-  logic                         inc_valid;
-  voq_t                         inc_voq;
+  logic                       dequeue_topup;
+  logic                       inc_direct;
+  logic                       inc_push;
+  logic                       inc_pop;
+  voq_t                       inc_head;
+  logic                       inc_empty;
+  logic                       inc_full;
+  logic                       inc_valid;
+  voq_t                       inc_voq;
 
   // The FIFO count is for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [INC_COUNT_W-1:0] inc_count;
+  logic     [INC_COUNT_W-1:0] inc_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic voq_t encode(logic [NUM_VOQ-1:0] one_hot);
@@ -131,24 +127,6 @@ module mcq_ingress_order
     end
     return index;
   endfunction
-
-  // Claims and removals take effect one cycle after they are presented
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      claim_q_valid  <= 1'b0;
-      remove_q_valid <= 1'b0;
-    end else begin
-      claim_q_valid  <= claim_valid;
-      remove_q_valid <= remove_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    claim_q_class    <= claim_class;
-    claim_q_outputs  <= claim_outputs;
-    remove_q_class   <= remove_class;
-    remove_q_outputs <= remove_outputs;
-  end
 
   // Enqueue: release at once when nothing unreleased is ahead and every
   // older multicast cell naming the output is claimed for it
@@ -242,8 +220,8 @@ module mcq_ingress_order
         move_hit = d_valid && (d_voq == voq_t'(v));
         mcast_hit   = enqueue_valid && enqueue_mcast && (enqueue_class == v_class)
             && enqueue_fanout[v_output];
-        claim_hit = claim_q_valid && (claim_q_class == v_class) && claim_q_outputs[v_output];
-        remove_hit = remove_q_valid && (remove_q_class == v_class) && remove_q_outputs[v_output];
+        claim_hit = claim_valid && (claim_class == v_class) && claim_outputs[v_output];
+        remove_hit = remove_valid && (remove_class == v_class) && remove_outputs[v_output];
 
         enqueued[v] <= enqueued[v] + barrier_t'(mcast_hit);
         claimed[v] <= claimed[v] + barrier_t'(claim_hit) + barrier_t'(remove_hit);
@@ -277,13 +255,13 @@ module mcq_ingress_order
     end
   end
 
-  // Order masks, registered. They lag the counts by one cycle, and the counts
-  // lag a claim by one more, so a claim in cycle t shows in the masks from
-  // t + 3. A new multicast head is presented no earlier than three cycles
-  // after the advance that follows its predecessor's last claim, so a
-  // lagging mask never shows an output to a head that an older unicast cell
-  // must precede. Every other change that raises a mask (a walker pick, an
-  // enqueue) raises it in the same cycle as the state it covers.
+  // Order masks, registered. A claim in cycle t moves the counts at the end
+  // of t and shows in the masks from t + 2. A new multicast head is shown no
+  // earlier than three cycles after the advance, which comes no earlier than
+  // the last claim of its predecessor, so a lagging mask never shows an
+  // output to a head that an older unicast cell must precede. Every other
+  // change that raises a mask (a walker pick, an enqueue) raises it in the
+  // same cycle as the state it covers, so a mask can lag only towards hiding.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       order_block  <= '0;
@@ -300,10 +278,13 @@ module mcq_ingress_order
 
   // Schedulable count increments: a release while the count is below the
   // limit, or a top-up when an issue leaves the released count at or above
-  // it. Enqueues (even phases) and dequeues (odd phases) never meet, and the
-  // walker's increments wait in a FIFO for a cycle that neither uses.
+  // it. Enqueues (even phases) and dequeues (odd phases) never meet. The
+  // walker picks only in cycles without a dequeue, and its increment goes
+  // out at once unless an enqueue takes the cycle or older ones wait in the
+  // FIFO.
   assign dequeue_topup = dequeue_valid && (released[dequeue_voq] > SCHED_LIMIT);
-  assign inc_push = pick_valid && pick_inc;
+  assign inc_direct = pick_valid && pick_inc && inc_empty && !enqueue_inc;
+  assign inc_push = pick_valid && pick_inc && !inc_direct;
   assign inc_pop = !inc_empty && !enqueue_inc && !dequeue_topup;
 
   mcq_fifo #(
@@ -325,12 +306,13 @@ module mcq_ingress_order
     if (!rst_n) begin
       inc_valid <= 1'b0;
     end else begin
-      inc_valid <= enqueue_inc || dequeue_topup || inc_pop;
+      inc_valid <= enqueue_inc || dequeue_topup || inc_pop || inc_direct;
     end
   end
 
   always_ff @(posedge clk) begin
-    inc_voq <= enqueue_inc ? enqueue_voq : dequeue_topup ? dequeue_voq : inc_head;
+    inc_voq <= enqueue_inc ? enqueue_voq : dequeue_topup ? dequeue_voq : inc_pop ? inc_head
+        : pick_voq;
   end
 
   assign count.inc_valid = inc_valid;

@@ -247,6 +247,7 @@ module mcq_ingress_buffer_tb;
   bit                                mcast_sched_on;
   plan_t                             planned               [          $];
   int                                holds                 [    NUM_VOQ];
+  int unsigned                       incs_seen             [    NUM_VOQ];
   int                                head_id               [NUM_CLASSES];
   longint                            advance_at            [NUM_CLASSES];
   longint                            gap_from              [NUM_CLASSES];
@@ -1286,6 +1287,7 @@ module mcq_ingress_buffer_tb;
       v = int'(count.inc_voq);
       if (v >= NUM_VOQ) fail("count increment for a queue that does not exist");
       sched[v]++;
+      incs_seen[v]++;
       if (sched[v] > SCHED_COUNT_MAX)
         fail($sformatf("schedulable count of VOQ %0d above %0d", v, SCHED_COUNT_MAX));
       if (sched[v] > len_model[v])
@@ -2205,7 +2207,6 @@ module mcq_ingress_buffer_tb;
   // Directed order cases
   task automatic test_order();
     int v;
-    int unsigned incs_before;
     longint first_inc;
     longint last_inc;
     int unsigned target;
@@ -2277,40 +2278,62 @@ module mcq_ingress_buffer_tb;
     end
 
     // Release rate: every output's VOQ holds cells behind one multicast cell,
-    // which is then claimed whole
-    directed_info.push_back(directed_cell(1'b1, 0, '1, 3));
-    for (int k = 0; k < 8; k++) begin
-      for (int j = 0; j < NUM_PORTS; j++) directed_info.push_back(directed_cell(1'b0, j, '0, 3));
-    end
-    send_directed();
-    wait_head(3);
-    target = 8 * NUM_PORTS;
-    incs_before = 0;
-    for (int j = 0; j < NUM_PORTS; j++)
-      incs_before += sched[int'(voq_index(port_t'(j), class_t'(3)))];
-    if (incs_before != 0) fail("cells released before the multicast cell ahead was claimed");
-    claim_head(3, 1'b0);
-    first_inc = -1;
-    last_inc  = -1;
-    for (int waited = 0; waited < 20 * target; waited++) begin
-      int total;
-      @(posedge clk);
-      total = 0;
-      for (int j = 0; j < NUM_PORTS; j++) total += sched[int'(voq_index(port_t'(j), class_t'(3)))];
-      if (total > 0 && first_inc < 0) first_inc = cycle;
-      if (total == int'(target)) begin
-        last_inc = cycle;
-        break;
+    // which is then claimed whole. The second round issues a backlog of
+    // another class at full rate meanwhile, so dequeues take their link reads.
+    for (int round = 0; round < 2; round++) begin
+      int unsigned incs_at_claim;
+      real rate;
+      if (round == 1) begin
+        for (int k = 0; k < 12 * NUM_PORTS; k++)
+        directed_info.push_back(directed_cell(1'b0, k % NUM_PORTS, '0, 4));
       end
+      directed_info.push_back(directed_cell(1'b1, 0, '1, 3));
+      for (int k = 0; k < 8; k++) begin
+        for (int j = 0; j < NUM_PORTS; j++) directed_info.push_back(directed_cell(1'b0, j, '0, 3));
+      end
+      send_directed();
+      wait_head(3);
+      target = 8 * NUM_PORTS;
+      incs_at_claim = 0;
+      for (int j = 0; j < NUM_PORTS; j++)
+      incs_at_claim += incs_seen[int'(voq_index(port_t'(j), class_t'(3)))];
+      if (sched_of_class(3) != 0)
+        fail("cells released before the multicast cell ahead was claimed");
+      claim_head(3, 1'b0);
+      if (round == 1) profile.issue = 1;
+      first_inc = -1;
+      last_inc  = -1;
+      for (int waited = 0; waited < 20 * target; waited++) begin
+        int total;
+        @(posedge clk);
+        total = 0;
+        for (int j = 0; j < NUM_PORTS; j++)
+        total += incs_seen[int'(voq_index(port_t'(j), class_t'(3)))];
+        total -= incs_at_claim;
+        if (total > 0 && first_inc < 0) first_inc = cycle;
+        if (total == int'(target)) begin
+          last_inc = cycle;
+          break;
+        end
+      end
+      if (last_inc < 0) fail("released cells did not all reach the schedulable counts");
+      rate = 4.0 * real'(target - 1) / real'(last_inc - first_inc);
+      $display("release rate %s: %0d cells in %0d cycles, %.2f per slot",
+               round == 1 ? string'("with dequeues") : string'("alone"), target, last_inc - first_inc, rate);
+      if (rate < 2.0) fail("walker released fewer than two cells per slot");
+      profile.issue = 1;
+      drain($sformatf("release rate %0d", round));
+      profile.issue = 0;
     end
-    if (last_inc < 0) fail("released cells did not all reach the schedulable counts");
-    $display("release rate: %0d cells in %0d cycles, %.2f per slot", target, last_inc - first_inc,
-             4.0 * real'(target - 1) / real'(last_inc - first_inc));
-    if (4.0 * real'(target - 1) / real'(last_inc - first_inc) < 2.0)
-      fail("walker released fewer than two cells per slot");
-    profile.issue = 1;
     drain("end");
   endtask
+
+  function automatic int sched_of_class(int c);
+    int total;
+    total = 0;
+    for (int j = 0; j < NUM_PORTS; j++) total += sched[int'(voq_index(port_t'(j), class_t'(c)))];
+    return total;
+  endfunction
 
   task automatic run_test();
     case (test)
