@@ -60,8 +60,11 @@ that the covering test is not in place yet.
      - high
      - The reference count is the claims not yet read out, plus one while the
        cell is head.
-     - Not in place: multicast is not built yet. The input-buffer checker
-       asserts no address is allocated twice.
+     - Scheduler side: every ``mcast_sched_*`` unit test runs against a
+       reference-counted buffer model and fails on a read-out of a freed
+       address, a reference left at the end, or a read-out without exactly
+       one ``claim_first`` (also the ``claim_references`` assertion). The
+       input-buffer checker asserts no address is allocated twice.
    * - 5
      - The late fill of matching m and the early allocation of m+7 ran in one
        cycle and both claimed one output for the same cell, which was then
@@ -92,7 +95,10 @@ that the covering test is not in place yet.
      - high
      - The residue is loaded as the fanout less the disabled ports, removed
        ports are counted, and an empty residue frees the cell.
-     - Not in place: multicast and port disable are not built yet.
+     - Unit test ``mcast_sched_ports_p8`` (ports go down under queued and
+       head cells, inputs are cleared while down, and every output of every
+       fanout is delivered or removed exactly once) and top test
+       ``mcast_mix_down_8p``. Port disable with a flush is not built yet.
    * - 8
      - A double-bit error in a link pointer of a lossless VOQ holding 100
        cells wrote off 97 buffers. Their credits were either withheld or
