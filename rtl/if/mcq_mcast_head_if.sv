@@ -8,41 +8,43 @@ interface mcq_mcast_head_if;
   // is stored. head_fanout is the header fanout as stored, before disabled
   // ports are removed. A head moved on by advance drops its valid in the next
   // cycle, and the next cell of the queue is presented some cycles later.
-  class_mask_t                  head_valid;
-  ib_addr_t [NUM_CLASSES-1:0]   head_addr;
-  port_mask_t [NUM_CLASSES-1:0] head_fanout;
+  // A head whose valid drops without an advance is withdrawn (the input is
+  // cleared while down), and the scheduler forgets it and its residue.
+  class_mask_t                   head_valid;
+  ib_addr_t    [NUM_CLASSES-1:0] head_addr;
+  port_mask_t  [NUM_CLASSES-1:0] head_fanout;
 
   // Order between unicast and multicast, per class and output. order_block
   // hides output j from the head of class c while VOQ (j, c) is ready, or holds
   // more than one released cell that no matching has issued. order_single
   // marks a VOQ with exactly one such cell, which hides j unless an older
   // matching in flight has matched that input to j in class c.
-  port_mask_t [NUM_CLASSES-1:0] order_block;
-  port_mask_t [NUM_CLASSES-1:0] order_single;
+  port_mask_t  [NUM_CLASSES-1:0] order_block;
+  port_mask_t  [NUM_CLASSES-1:0] order_single;
 
   // Head of class advance_class leaves: its residue is fully claimed or came
   // out empty. Drops the queue's reference to the cell.
-  logic                         advance_valid;
-  class_t                       advance_class;
+  logic                          advance_valid;
+  class_t                        advance_class;
 
   // Outputs claimed for the head of claim_class in this cycle, by one early
   // allocation or one late fill. claim_first marks the first claim of that
   // cell by this matching, which takes a reference for its read-out.
-  logic                         claim_valid;
-  class_t                       claim_class;
-  port_mask_t                   claim_outputs;
-  logic                         claim_first;
+  logic                          claim_valid;
+  class_t                        claim_class;
+  port_mask_t                    claim_outputs;
+  logic                          claim_first;
 
   // Outputs taken from the head of remove_class without a claim (ports that
   // are disabled when the cell becomes head, or later), counted as flush
   // drops and advancing the order counts like claims
-  logic                         remove_valid;
-  class_t                       remove_class;
-  port_mask_t                   remove_outputs;
+  logic                          remove_valid;
+  class_t                        remove_class;
+  port_mask_t                    remove_outputs;
 
   // Address of the multicast cell to read out, valid in the cycle of an issue
   // whose by_input entry for this input has mcast set
-  ib_addr_t                     issue_addr;
+  ib_addr_t                      issue_addr;
 
   modport buffer(
       output head_valid,

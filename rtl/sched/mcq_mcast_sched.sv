@@ -176,6 +176,7 @@ module mcq_mcast_sched
         .rst_n            (rst_n),
         .head             (head[i]),
         .up               (up),
+        .input_up         (up[i]),
         .open             (open),
         .outranks         (outranks),
         .level            (level),

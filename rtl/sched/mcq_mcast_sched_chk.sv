@@ -147,7 +147,7 @@ module mcq_mcast_sched_chk
     end else begin
       for (int i = 0; i < NUM_PORTS; i++) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          if (advance_valid[i] && advance_class[i] == class_t'(c)) begin
+          if ((advance_valid[i] && advance_class[i] == class_t'(c)) || !head_valid[i][c]) begin
             cell_valid[i][c] <= 1'b0;
           end else if (head_valid[i][c] && !cell_valid[i][c]) begin
             cell_valid[i][c]  <= 1'b1;
@@ -243,9 +243,9 @@ module mcq_mcast_sched_chk
             held = 1'b1;
           end
         end
-        early_may[i][j] = offer_valid[i] && cell_valid[i][oc] && cell_residue[i][oc][j] &&
+        early_may[i][j] = offer_valid[i] && up_seen[i] && cell_valid[i][oc] && cell_residue[i][oc][j] &&
             open_used[oc][j] && !block_used[i][oc][j] && !single_used[i][oc][j] && up_seen[j];
-        late_may[i][j] = live && cell_residue[i][lc][j] && open_used[lc][j] &&
+        late_may[i][j] = live && up_seen[i] && cell_residue[i][lc][j] && open_used[lc][j] &&
             !block_used[i][lc][j] && (!single_used[i][lc][j] || held) && up_seen[j] &&
             (late_in_free[i] || record_busy[late_slot][i]) && late_out_free[j];
       end

@@ -15,6 +15,7 @@ module mcq_mcast_sched_head
 
     // Registered port state, open classes per output and class ranking
     input port_mask_t                    up,
+    input logic                          input_up,
     input port_mask_t  [NUM_CLASSES-1:0] open,
     input class_mask_t [NUM_CLASSES-1:0] outranks,
     input level_t      [NUM_CLASSES-1:0] level,
@@ -115,8 +116,8 @@ module mcq_mcast_sched_head
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
     assign load[c] = head.head_valid[c] && !head_valid[c] &&
         !(advance_valid && advance_class == class_t'(c));
-    assign empty[c] = head_valid[c] && residue[c] == '0;
-    assign remove_mask[c] = head_valid[c] ? residue[c] & ~up : '0;
+    assign empty[c] = input_up && head_valid[c] && residue[c] == '0;
+    assign remove_mask[c] = (input_up && head_valid[c]) ? residue[c] & ~up : '0;
     assign down[c] = remove_mask[c] != '0;
   end
 
@@ -140,11 +141,13 @@ module mcq_mcast_sched_head
     end
   end
 
+  // A head that the buffer withdraws without a move (the input is cleared
+  // while down) is dropped here too
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       head_valid <= '0;
     end else begin
-      head_valid <= (head_valid | load) & ~advance_pick;
+      head_valid <= ((head_valid & head.head_valid) | load) & ~advance_pick;
     end
   end
 
@@ -182,7 +185,7 @@ module mcq_mcast_sched_head
   end
 
   always_comb begin
-    next_offer_valid   = offer_any != '0;
+    next_offer_valid   = input_up && offer_any != '0;
     next_offer_class   = '0;
     next_offer_visible = '0;
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
@@ -217,19 +220,19 @@ module mcq_mcast_sched_head
     end
   end
 
-  assign early_candidate = offer_valid ?
+  assign early_candidate = (offer_valid && input_up) ?
       offer_visible & up & ~((claim_class_q == offer_class) ? recent_claim : '0) : '0;
 
-  // Offers of the matchings in flight. A slot's offer dies when its cell
-  // leaves the head, so a late fill never claims the cell behind it.
+  // Offers of the matchings in flight. A slot's offer dies as soon as its
+  // class has no head, so a late fill never claims the cell behind it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_live <= '0;
     end else begin
       for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
         if (early_valid && early_slot == INFLIGHT_W'(k)) begin
-          slot_live[k] <= offer_valid && !(advance_valid && advance_class == offer_class);
-        end else if (advance_valid && advance_class == slot_class[k]) begin
+          slot_live[k] <= offer_valid && head_valid[offer_class];
+        end else if (!head_valid[slot_class[k]]) begin
           slot_live[k] <= 1'b0;
         end
       end
@@ -289,7 +292,7 @@ module mcq_mcast_sched_head
   end
 
   assign late_level = level[late_class];
-  assign late_candidate = (late_in_free || late_carry) ?
+  assign late_candidate = (input_up && (late_in_free || late_carry)) ?
       late_visible & up & ~((claim_class_q == late_class) ? recent_claim : '0) : '0;
 
   // Events to the buffer, registered

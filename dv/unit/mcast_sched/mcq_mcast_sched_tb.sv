@@ -9,6 +9,7 @@ module mcq_mcast_sched_tb;
   localparam int unsigned HISTORY = 8;
   localparam int unsigned QUEUE_LIMIT = 6;
   localparam int unsigned MASK_DELAY = 3;
+  localparam int unsigned CLEAR_AFTER = 20;
 
   // Test controls
   string           test_name;
@@ -75,6 +76,8 @@ module mcq_mcast_sched_tb;
   int pool[NUM_PORTS][$];
   int cooldown[NUM_PORTS][NUM_CLASSES];
   int last_delivered[NUM_PORTS][NUM_CLASSES][NUM_PORTS];
+  int down_cycles[NUM_PORTS];
+  int flushes;
   int readout_due[$];
   int readout_input[$];
   int readout_id[$];
@@ -234,7 +237,7 @@ module mcq_mcast_sched_tb;
         end
         if (queue[i][c].size() >= QUEUE_LIMIT) continue;
       end else begin
-        if (!traffic_on || !chance(20)) continue;
+        if (!traffic_on || !port_up[i] || !chance(20)) continue;
         c = pick(NUM_CLASSES);
         if (queue[i][c].size() >= QUEUE_LIMIT) continue;
         fanout = port_mask_t'(next_random(rng)) & port_up;
@@ -346,6 +349,9 @@ module mcq_mcast_sched_tb;
   task automatic check_masks(int i, int c, port_mask_t outputs);
     logic early;
     early = early_history[slot_of(1)];
+    if (!up_history[slot_of(2)][i]) begin
+      fail($sformatf("input %0d class %0d: claim while the input was down", i, c));
+    end
     for (int j = 0; j < NUM_PORTS; j++) begin
       if (!outputs[j]) continue;
       if (!up_history[slot_of(MASK_DELAY)][j] || !up_history[slot_of(2)][j]) begin
@@ -469,6 +475,23 @@ module mcq_mcast_sched_tb;
     end
   endtask
 
+  // An input that has been down for CLEAR_AFTER cycles is cleared, as the
+  // disable sequence does once its matchings in flight are done. Its heads
+  // are withdrawn without a head move and the outputs not yet claimed
+  // count as removed.
+  task automatic clear_input(int i);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      while (queue[i][c].size() > 0) begin
+        int id;
+        id = queue[i][c].pop_front();
+        cell_removed[id] |= cell_fanout[id] & ~cell_claimed[id] & ~cell_removed[id];
+        drop_reference(i, id, "input clear");
+        flushes++;
+      end
+      cooldown[i][c] = 0;
+    end
+  endtask
+
   // Heads presented for the next cycle
   task automatic present_heads();
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -511,12 +534,20 @@ module mcq_mcast_sched_tb;
         end
       end
     end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      down_cycles[p] = port_up[p] ? 0 : down_cycles[p] + 1;
+      if (down_cycles[p] == CLEAR_AFTER) begin
+        clear_input(p);
+      end
+    end
     if (!ports_on) begin
-      port_up <= '1;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (down_cycles[p] > CLEAR_AFTER) port_up[p] <= 1'b1;
+      end
     end else if (chance(1)) begin
       int p;
       p = pick(NUM_PORTS);
-      if (!port_up[p] || $countones(~port_up) < 2) begin
+      if (port_up[p] ? $countones(~port_up) < 2 : down_cycles[p] > CLEAR_AFTER) begin
         port_up[p] <= !port_up[p];
       end
     end
@@ -582,12 +613,12 @@ module mcq_mcast_sched_tb;
   // fanout, every reference dropped, and one first claim per read-out
   task automatic final_checks();
     $display(
-        "cells %0d, deliveries %0d, early claims %0d, late claims %0d, removals %0d, order_single passes %0d",
-        next_id, deliveries, early_claims, late_claims, removals, single_passes);
+        "cells %0d, deliveries %0d, early claims %0d, late claims %0d, removals %0d, order_single passes %0d, cleared %0d",
+        next_id, deliveries, early_claims, late_claims, removals, single_passes, flushes);
     if (mode != "share" && (next_id < cycles / 20 || early_claims == 0 || late_claims == 0)) begin
       fail("too little multicast traffic for the test to mean anything");
     end
-    if (mode == "ports" && removals == 0) begin
+    if (mode == "ports" && (removals == 0 || flushes == 0)) begin
       fail("no port went down under a queued cell");
     end
     foreach (cell_fanout[id]) begin
@@ -660,9 +691,11 @@ module mcq_mcast_sched_tb;
     single_passes = 0;
     removals      = 0;
     deliveries    = 0;
+    flushes       = 0;
     share_window  = 1'b0;
     for (int i = 0; i < NUM_PORTS; i++) begin
       first_claims[i] = 0;
+      down_cycles[i]  = 0;
       mcast_issues[i] = 0;
       for (int a = 0; a < IB_CELLS; a++) begin
         owner[i][a] = -1;
