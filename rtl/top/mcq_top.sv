@@ -73,21 +73,12 @@ module mcq_top
   mcq_mcast_if mcast ();
   mcq_sched_count_if sched_count[NUM_PORTS] ();
   mcq_bp_if oq_bp[NUM_PORTS] ();
+  mcq_mcast_head_if mcast_head[NUM_PORTS] ();
   mcq_beat_if readout[NUM_PORTS] ();
   mcq_beat_if xbar_out[NUM_PORTS] ();
   mcq_event_if events[NUM_PORTS] ();
 
   assign port_up = cfg.port_up;
-
-  // Multicast scheduler is not part of this build, so it never claims
-  assign mcast.early_in_busy = '0;
-  assign mcast.early_out_claim = '0;
-  assign mcast.early_out_src = '0;
-  assign mcast.early_out_class = '0;
-  assign mcast.late_in_busy = '0;
-  assign mcast.late_out_claim = '0;
-  assign mcast.late_out_src = '0;
-  assign mcast.late_out_class = '0;
 
   // Per-port units
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
@@ -114,7 +105,7 @@ module mcq_top
         .port_id        (port_t'(p)),
         .rst_n          (core_rst_n),
         .cfg            (cfg.unit),
-        .rx_cell         (rx_cell.sink),
+        .rx_cell        (rx_cell.sink),
         .admit          (admit.admission),
         .rx_credit_valid(rx_credit_valid[p]),
         .rx_credit_vc   (rx_credit_vc[p]),
@@ -122,30 +113,31 @@ module mcq_top
     );
 
     mcq_ingress_buffer u_ingress_buffer (
+        .clk       (clk),
+        .port_id   (port_t'(p)),
+        .rst_n     (core_rst_n),
+        .phase     (phase),
+        .cfg       (cfg.unit),
+        .rx_cell   (rx_cell.sink),
+        .admit     (admit.buffer),
+        .issue     (issue.sink),
+        .count     (sched_count[p].buffer),
+        .readout   (readout[p].src),
+        .mcast_head(mcast_head[p].buffer),
+        .events    (events[p].buffer_unit)
+    );
+
+    mcq_output_queue u_output_queue (
         .clk    (clk),
         .port_id(port_t'(p)),
         .rst_n  (core_rst_n),
         .phase  (phase),
         .cfg    (cfg.unit),
-        .rx_cell(rx_cell.sink),
-        .admit  (admit.buffer),
         .issue  (issue.sink),
-        .count  (sched_count[p].buffer),
-        .readout(readout[p].src),
-        .events (events[p].buffer_unit)
-    );
-
-    mcq_output_queue u_output_queue (
-        .clk   (clk),
-        .port_id(port_t'(p)),
-        .rst_n (core_rst_n),
-        .phase (phase),
-        .cfg   (cfg.unit),
-        .issue (issue.sink),
-        .xbar  (xbar_out[p].dst),
-        .bp    (oq_bp[p].oq),
-        .egress(oq_egress.oq),
-        .events(events[p].oq_unit)
+        .xbar   (xbar_out[p].dst),
+        .bp     (oq_bp[p].oq),
+        .egress (oq_egress.oq),
+        .events (events[p].oq_unit)
     );
 
     mcq_egress_sched u_egress_sched (
@@ -186,6 +178,18 @@ module mcq_top
       .snapshot(snapshot.engine),
       .mcast   (mcast.engine),
       .issue   (issue.engine)
+  );
+
+  mcq_mcast_sched u_mcast_sched (
+      .clk       (clk),
+      .rst_n     (core_rst_n),
+      .cfg       (cfg.unit),
+      .bp        (oq_bp),
+      .hold_valid(snapshot.hold_valid),
+      .hold      (snapshot.hold),
+      .hold_class(snapshot.hold_class),
+      .mcast     (mcast.mcast),
+      .head      (mcast_head)
   );
 
   mcq_crossbar u_crossbar (
