@@ -278,6 +278,7 @@ module mcq_ingress_buffer_tb;
   int unsigned                       mc_removes;
   int unsigned                       mc_issues;
   int unsigned                       mc_heads;
+  int unsigned                       walk_bypasses;
 
   // Tallies
   int unsigned                       cells_sent;
@@ -539,6 +540,10 @@ module mcq_ingress_buffer_tb;
     cfg.port_up <= mask;
     if (up && !port_up) begin
       epoch++;
+      // A first beat driven for the same cycle as the rise sees port_up high
+      foreach (cells[id]) begin
+        if (cells[id].state == CELL_RECEIVING && cells[id].sop_cycle < 0) cells[id].epoch = epoch;
+      end
       for (int c = 0; c < NUM_CLASSES; c++) begin
         credits_expected[c] = (class_cfg[c].lossless && class_enable[c])
             ? longint'(class_cfg[c].ll_credits) : 0;
@@ -1393,6 +1398,7 @@ module mcq_ingress_buffer_tb;
       check_counts();
       check_readout();
       check_heads();
+      if (u_buffer.u_queue.link_bypass && u_buffer.walk_read_valid) walk_bypasses++;
       check_credits();
       run_decision_checks();
     end
@@ -2258,6 +2264,27 @@ module mcq_ingress_buffer_tb;
       drain($sformatf("drain at offset %0d", offset));
     end
 
+    // A cell joins a VOQ in the cycle the walker releases its frontier, which
+    // is the VOQ's tail: the walker takes the link written in that cycle
+    for (int offset = 0; offset < 12; offset++) begin
+      directed_info.push_back(directed_cell(1'b1, 0, port_mask_t'(2), 1));
+      directed_info.push_back(directed_cell(1'b0, 1, '0, 1));
+      send_directed();
+      wait_head(1);
+      directed_info.push_back(directed_cell(1'b0, 1, '0, 1));
+      fork
+        send_directed();
+        begin
+          while (drove_sop == 1'b0) @(posedge clk);
+          repeat (offset / 2 + 1) @(posedge clk);
+          claim_head(1, offset[0]);
+        end
+      join
+      settle($sformatf("enqueue behind a released tail, offset %0d", offset));
+      drain($sformatf("drain behind a released tail, offset %0d", offset));
+    end
+    if (walk_bypasses == 0) fail("no walker read took a link written in the same cycle");
+
     // Walker race: many VOQs become ready at once behind a claim while the
     // next multicast cell names the same outputs
     if (NUM_PORTS >= 4) begin
@@ -2319,7 +2346,8 @@ module mcq_ingress_buffer_tb;
       if (last_inc < 0) fail("released cells did not all reach the schedulable counts");
       rate = 4.0 * real'(target - 1) / real'(last_inc - first_inc);
       $display("release rate %s: %0d cells in %0d cycles, %.2f per slot",
-               round == 1 ? string'("with dequeues") : string'("alone"), target, last_inc - first_inc, rate);
+               round == 1 ? string'("with dequeues") : string'("alone"), target,
+               last_inc - first_inc, rate);
       if (rate < 2.0) fail("walker released fewer than two cells per slot");
       profile.issue = 1;
       drain($sformatf("release rate %0d", round));
