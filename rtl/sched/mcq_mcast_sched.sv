@@ -38,6 +38,7 @@ module mcq_mcast_sched
   class_mask_t [ NUM_CLASSES-1:0]                  outranks;
   level_t      [ NUM_CLASSES-1:0]                  level;
   class_mask_t [   NUM_PORTS-1:0]                  bp_class;
+  class_mask_t [   NUM_PORTS-1:0]                  bp_seen;
   logic        [    WEIGHT_W-1:0]                  weight;
 
   // Holds for the offer, [input][output]
@@ -93,6 +94,17 @@ module mcq_mcast_sched
     assign bp_class[j] = bp[j].bp;
   end
 
+  // Back-pressure takes one more register than port state, so that offers
+  // and unicast requests of one matching see the same back-pressure and the
+  // weighted turn compares like with like
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bp_seen <= '0;
+    end else begin
+      bp_seen <= bp_class;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       up       <= '0;
@@ -106,7 +118,7 @@ module mcq_mcast_sched
       for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
         level[c] <= cfg.cls[c].level;
         for (int unsigned j = 0; j < NUM_PORTS; j++) begin
-          open[c][j] <= cfg.glb.class_enable[c] && !bp_class[j][c] && cfg.port_up[j];
+          open[c][j] <= cfg.glb.class_enable[c] && !bp_seen[j][c] && cfg.port_up[j];
         end
         for (int unsigned d = 0; d < NUM_CLASSES; d++) begin
           outranks[c][d] <= (cfg.cls[c].level > cfg.cls[d].level) ||

@@ -70,6 +70,7 @@ module mcq_mcast_sched_chk
 
   // Masks as the scheduler's pipeline saw them one and two cycles ago
   port_mask_t                                                       up_seen;
+  class_mask_t [     NUM_PORTS-1:0]                                 bp_delayed;
   port_mask_t  [   NUM_CLASSES-1:0]                                 open_seen;
   port_mask_t  [   NUM_CLASSES-1:0]                                 open_used;
   port_mask_t  [     NUM_PORTS-1:0][NUM_CLASSES-1:0]                block_seen;
@@ -165,9 +166,10 @@ module mcq_mcast_sched_chk
   // Mask pipeline
   always_ff @(posedge clk) begin
     up_seen <= port_up;
+    bp_delayed <= bp_class;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
-        open_seen[c][j] <= class_enable[c] && !bp_class[j][c] && port_up[j];
+        open_seen[c][j] <= class_enable[c] && !bp_delayed[j][c] && port_up[j];
       end
     end
     open_used       <= open_seen;

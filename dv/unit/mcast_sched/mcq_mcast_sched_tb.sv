@@ -357,7 +357,7 @@ module mcq_mcast_sched_tb;
       if (!up_history[slot_of(MASK_DELAY)][j] || !up_history[slot_of(2)][j]) begin
         fail($sformatf("input %0d class %0d: claim for output %0d while it was down", i, c, j));
       end
-      if (bp_history[slot_of(MASK_DELAY)][j][c]) begin
+      if (bp_history[slot_of(MASK_DELAY+1)][j][c]) begin
         fail($sformatf("input %0d class %0d: claim for back-pressured output %0d", i, c, j));
       end
       if (block_history[slot_of(MASK_DELAY)][i][c][j]) begin
