@@ -97,8 +97,10 @@ that the covering test is not in place yet.
        ports are counted, and an empty residue frees the cell.
      - Unit test ``mcast_sched_ports_p8`` (ports go down under queued and
        head cells, inputs are cleared while down, and every output of every
-       fanout is delivered or removed exactly once) and top test
-       ``mcast_mix_down_8p``. Port disable with a flush is not built yet.
+       fanout is delivered or removed exactly once). Top test
+       ``mcast_mix_down_8p`` delivers every copy but still fails on the
+       ``FLUSH_DROPS`` count of removed outputs. Port disable with a flush is
+       not built yet.
    * - 8
      - A double-bit error in a link pointer of a lossless VOQ holding 100
        cells wrote off 97 buffers. Their credits were either withheld or
