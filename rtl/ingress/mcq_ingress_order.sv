@@ -13,9 +13,10 @@
 //
 // Link RAM read budget per slot: one enqueue link write, up to two dequeue
 // reads on the even phases, and the rest shared by the walker and the
-// multicast head pops. A pop only follows a claim, and a claim means that
-// input sends no unicast cell in that matching, so dequeues and pops together
-// take at most two reads per slot and leave the walker at least two.
+// multicast head pops. Apart from removals of disabled ports, a pop follows a
+// claim, and a claim means that the input sends no unicast cell in that
+// matching, so dequeues and pops together take about two reads per slot and
+// leave the walker the other two.
 module mcq_ingress_order
   import mcq_pkg::*;
   import mcq_ingress_buffer_pkg::*;
