@@ -94,7 +94,6 @@ module mcq_ingress_buffer
   logic                                            pop_link_used;
   logic                                            mcast_tag_clear_valid;
   ib_addr_t                                        mcast_tag_clear_addr;
-  issue_in_t                                       issue_sel;
   logic                                            mcast_issue;
   ref_index_t                                      issue_entry;
 
@@ -226,8 +225,8 @@ module mcq_ingress_buffer
       .count          (count)
   );
 
-  assign issue_sel   = issue.by_input[port_id];
-  assign mcast_issue = issue.valid && issue_sel.valid && issue_sel.mcast;
+  assign mcast_issue = issue.valid && issue.by_input[port_id].valid
+      && issue.by_input[port_id].mcast;
 
   mcq_ingress_buffer_mcast u_mcast (
       .clk            (clk),

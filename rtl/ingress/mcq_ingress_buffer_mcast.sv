@@ -12,9 +12,11 @@ module mcq_ingress_buffer_mcast
     input logic clk,
     input logic rst_n,
 
-    // Enqueue stage e0
+    // Enqueue stage e0. Its queue index is not needed here.
     input logic    enqueue_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
     input commit_t enqueue,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output len_t [NUM_MCQ-1:0] mcast_len,
 
