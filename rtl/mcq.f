@@ -29,9 +29,11 @@ rtl/ingress/mcq_admission.sv
 rtl/ingress/mcq_header_crc.sv
 rtl/ingress/mcq_ingress_buffer.sv
 rtl/ingress/mcq_ingress_buffer_alloc.sv
+rtl/ingress/mcq_ingress_buffer_mcast.sv
 rtl/ingress/mcq_ingress_buffer_queue.sv
 rtl/ingress/mcq_ingress_buffer_read.sv
 rtl/ingress/mcq_ingress_buffer_write.sv
+rtl/ingress/mcq_ingress_order.sv
 rtl/ingress/mcq_ingress_port.sv
 rtl/sched/mcq_match_arbiter.sv
 rtl/sched/mcq_match_complete.sv
@@ -43,6 +45,10 @@ rtl/sched/mcq_match_store.sv
 rtl/sched/mcq_request_agg.sv
 rtl/sched/mcq_request_agg_pair.sv
 rtl/sched/mcq_request_agg_row.sv
+rtl/sched/mcq_mcast_sched_filter.sv
+rtl/sched/mcq_mcast_sched_grant.sv
+rtl/sched/mcq_mcast_sched_head.sv
+rtl/sched/mcq_mcast_sched.sv
 rtl/output/mcq_crossbar.sv
 rtl/output/mcq_egress_sched.sv
 rtl/output/mcq_output_queue.sv

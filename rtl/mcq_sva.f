@@ -6,8 +6,11 @@ rtl/common/mcq_rr_arbiter_chk.sv
 rtl/common/mcq_rr_pick_chk.sv
 rtl/ingress/mcq_admission_chk.sv
 rtl/ingress/mcq_ingress_buffer_chk.sv
+rtl/ingress/mcq_ingress_buffer_mcast_chk.sv
+rtl/ingress/mcq_ingress_order_chk.sv
 rtl/ingress/mcq_ingress_port_chk.sv
 rtl/sched/mcq_match_engine_chk.sv
+rtl/sched/mcq_mcast_sched_chk.sv
 rtl/sched/mcq_request_agg_chk.sv
 rtl/sched/mcq_voq_cells_chk.sv
 rtl/output/mcq_crossbar_chk.sv
@@ -24,8 +27,11 @@ rtl/common/mcq_rr_arbiter_bind.sv
 rtl/common/mcq_rr_pick_bind.sv
 rtl/ingress/mcq_admission_bind.sv
 rtl/ingress/mcq_ingress_buffer_bind.sv
+rtl/ingress/mcq_ingress_buffer_mcast_bind.sv
+rtl/ingress/mcq_ingress_order_bind.sv
 rtl/ingress/mcq_ingress_port_bind.sv
 rtl/sched/mcq_match_engine_bind.sv
+rtl/sched/mcq_mcast_sched_bind.sv
 rtl/sched/mcq_request_agg_bind.sv
 rtl/sched/mcq_voq_cells_bind.sv
 rtl/output/mcq_crossbar_bind.sv

@@ -413,6 +413,7 @@ std::vector<Env::CounterCheck> Env::expected_counters(bool exact_tx) {
                 }
                 if (k == reg::kCongestionDrops) want = scoreboard.missing[p][c];
                 if (k == reg::kFlushDrops) slack = model.flush_slack[p][c];
+                if (k == reg::kFlushDrops) want += scoreboard.flushed[p][c];
                 std::ostringstream name;
                 name << "port " << p << " class " << c << " counter " << k;
                 list.push_back({reg::class_counter(p, c, k), want, slack, name.str()});

@@ -975,13 +975,11 @@ void test_multicast(Env& env, const TestArgs& args) {
     spec.start = env.cycle;
     env.start_traffic(spec);
     env.run(cycles);
-    env.drain(200000);
-    env.finish_scoreboard();
-    std::printf("MEASURE multicast_accept: %llu multicast copies expected, %llu delivered, %llu missing\n",
+    finish(env);
+    std::printf("MEASURE multicast_accept: %llu multicast copies expected, %llu delivered\n",
                 static_cast<unsigned long long>(env.scoreboard.mcast_expected),
-                static_cast<unsigned long long>(env.scoreboard.mcast_delivered),
-                static_cast<unsigned long long>(env.scoreboard.loose_lost));
-    env.check_credits_restored();
+                static_cast<unsigned long long>(env.scoreboard.mcast_delivered));
+    env.require(env.scoreboard.mcast_expected > 0, "no multicast cell was sent");
     report_cells(env);
 }
 
@@ -999,6 +997,13 @@ void test_port_up_link_delay(Env& env, const TestArgs& args);
 void test_ecc(Env& env, const TestArgs& args);
 void test_sched_mode_change(Env& env, const TestArgs& args);
 std::function<void(Env&, const TestArgs&)> with_starter(std::function<void(Env&, const TestArgs&)> body);
+void test_mcast_mix(Env& env, const TestArgs& args);
+void test_mcast_half_blocked(Env& env, const TestArgs& args);
+void test_mcast_order_pairs(Env& env, const TestArgs& args);
+void test_review_mcast_order(Env& env, const TestArgs& args);
+void test_review_mcast_alternate(Env& env, const TestArgs& args);
+void test_mcast_lossless_backpressure(Env& env, const TestArgs& args);
+void test_mcast_weight(Env& env, const TestArgs& args);
 
 const TestEntry* find_test(const std::string& test) {
     static const std::vector<TestEntry> table = {
@@ -1031,6 +1036,13 @@ const TestEntry* find_test(const std::string& test) {
         {"perf_queue", true, with_starter(test_perf_queue)},
         {"perf_tput", true, with_starter(test_perf_tput)},
         {"sched_mode_change", true, test_sched_mode_change},
+        {"mcast_mix", true, test_mcast_mix},
+        {"mcast_half_blocked", true, test_mcast_half_blocked},
+        {"mcast_order_pairs", true, test_mcast_order_pairs},
+        {"review_mcast_order", true, test_review_mcast_order},
+        {"review_mcast_alternate", true, test_review_mcast_alternate},
+        {"mcast_lossless_backpressure", true, test_mcast_lossless_backpressure},
+        {"mcast_weight", true, test_mcast_weight},
     };
     const TestEntry* best = nullptr;
     size_t best_length = 0;
