@@ -132,16 +132,33 @@ test_build = $(or $($(1)_BUILD),$(1))
 test_timeout = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
 BUILDS := $(sort $(foreach t,$(ALL_TESTS),$(call test_build,$(t))))
 
+# Tests on the slowest builds are listed first, so that make -j starts those
+# builds before the small ones
+SLOW_BUILDS := top32 top8
+slow_first = $(foreach b,$(SLOW_BUILDS),$(foreach t,$(1),$(if $(filter $(b),$(call test_build,$(t))),$(t)))) \
+	$(foreach t,$(1),$(if $(filter $(SLOW_BUILDS),$(call test_build,$(t))),,$(t)))
+
 # First test of each shared build gives its sources
 build_owner = $(firstword $(foreach t,$(ALL_TESTS),$(if $(filter $(1),$(call test_build,$(t))),$(t))))
 
-verilator_command = verilator $(if $(strip $($(1)_CPP)),--cc --exe --build,--binary) \
-	--assert --timing -Wall -Wno-fatal -O2 --x-assign unique --x-initial unique --build-jobs 4 \
+# Verilator writes the C++ and the compile is a sub-make that runs in the
+# caller's job slots (or in BUILD_JOBS of its own when make runs without -j).
+# The generated code is split into files of about 20,000 statements, and large
+# functions are split too, so the 32-port model compiles in parallel.
+BUILD_JOBS ?= $(JOBS)
+VERILATOR_SPLIT := 20000
+
+verilator_command = verilator $(if $(strip $($(1)_CPP)),--cc --exe,--main --exe) \
+	--assert --timing -Wall -Wno-fatal -O2 --x-assign unique --x-initial unique \
+	--output-split $(VERILATOR_SPLIT) --output-split-cfuncs $(VERILATOR_SPLIT) \
 	-Mdir $(BUILD)/$(2) --top-module $($(1)_TOP) \
 	$(addprefix +define+,$($(1)_DEFINES)) \
 	$(addprefix -I,$(sort $(dir $(filter %.sv %.svh,$($(1)_FILES))))) \
 	-CFLAGS "-I$(CURDIR)/dv/top -I$(CURDIR)/dv/common" \
 	$($(1)_FILES) $($(1)_CPP)
+
+compile_command = $(MAKE) --no-print-directory -C $(BUILD)/$(2) -f V$($(1)_TOP).mk
+compile_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(BUILD_JOBS))
 
 # Tests sharing a build must agree on what is compiled
 define check_shared_build
@@ -155,14 +172,15 @@ $(foreach t,$(ALL_TESTS),$(call check_shared_build,$(t),$(call build_owner,$(cal
 define build_rules
 $(BUILD)/$(1)/build.cmd: FORCE
 	@mkdir -p $(BUILD)/$(1)
-	@echo '$(call verilator_command,$(2),$(1))' > $$@.new
+	@echo '$(call verilator_command,$(2),$(1)) && $(call compile_command,$(2),$(1))' > $$@.new
 	@cmp -s $$@.new $$@ || mv $$@.new $$@
 	@rm -f $$@.new
 
 $(BUILD)/$(1)/V$($(2)_TOP): $(BUILD)/$(1)/build.cmd $(wildcard $($(2)_FILES) $($(2)_CPP))
 	@rm -f $(BUILD)/$(1)/build.failed
 	@echo "BUILD $(1)"
-	@flock $(BUILD)/$(1)/build.lock $(call verilator_command,$(2),$(1)) > $(BUILD)/$(1)/build.log 2>&1 || \
+	+@flock $(BUILD)/$(1)/build.lock sh -c '$(call verilator_command,$(2),$(1)) && \
+	  $(call compile_command,$(2),$(1)) $$(compile_jobs)' > $(BUILD)/$(1)/build.log 2>&1 || \
 	  { mkdir -p $(BUILD)/$(1); touch $(BUILD)/$(1)/build.failed; \
 	    echo "NOBUILD $(1), log in $(BUILD)/$(1)/build.log"; exit 1; }
 endef
@@ -187,7 +205,7 @@ $(foreach t,$(UNIT_TESTS),$(eval unit-$(t): test-$(t)))
 test:
 	@[ -n "$(strip $(TESTS))" ] || { echo "FAIL test: no test is declared"; exit 1; }
 	@rm -f $(foreach t,$(TESTS),$(BUILD)/$(t)/result)
-	@$(MAKE) --no-print-directory -k $(TEST_JOBS) $(foreach t,$(TESTS),$(BUILD)/$(t)/result) || true
+	@$(MAKE) --no-print-directory -k $(TEST_JOBS) $(foreach t,$(call slow_first,$(TESTS)),$(BUILD)/$(t)/result) || true
 	@dv/test_summary.sh $(BUILD) $(KNOWN_FAILING) $(foreach t,$(TESTS),$(t):$(call test_build,$(t)))
 
 # Full-length performance runs, outside CI because of their length
@@ -202,10 +220,11 @@ perf:
 list-tests:
 	@for t in $(TESTS); do echo $$t; done
 
-# Mutants: deliberate test bugs, each applied to a copy of the tree
+# Mutants: deliberate test bugs, each applied to a copy of the tree. The
+# copies run as separate makes, one per job slot, so each compiles alone.
 .PHONY: mutants
 mutants:
-	@python3 dv/mutants/run.py --jobs $(JOBS)
+	@BUILD_JOBS=1 python3 dv/mutants/run.py --jobs $(JOBS)
 
 # Unit synthesis is written in syn/synth.mk
 ifeq ($(wildcard syn/synth.mk),)
