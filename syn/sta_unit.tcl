@@ -1,5 +1,6 @@
 # Setup timing of one synthesized unit at the ASAP7 slow corner (times in ps).
-# Environment: SYN_TOP, SYN_UNIT, SYN_OUT, SYN_LIB_DIR and SYN_CLOCK_PS.
+# Environment: SYN_TOP, SYN_UNIT, SYN_OUT, SYN_LIB_DIR, SYN_MACRO_LIBS,
+# SYN_CLOCK_PS and SYN_STATIC_INPUTS.
 
 set top $::env(SYN_TOP)
 set unit $::env(SYN_UNIT)
@@ -15,28 +16,57 @@ foreach lib [list \
     asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib] {
   read_liberty $lib_dir/$lib
 }
+foreach lib $::env(SYN_MACRO_LIBS) {
+  read_liberty $lib_dir/$lib
+}
 read_verilog $out/netlist.v
 link_design $top
 
-# Every data port gets 20 % of the period outside the unit
+# Every data port gets 20 % of the period outside the unit, as the maximum
+# delay, and none as the minimum
 set io_delay [expr {0.2 * $period}]
 create_clock -name clk -period $period [get_ports clk]
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay $io_delay -clock clk $data_inputs
-set_output_delay $io_delay -clock clk [all_outputs]
+set resets [get_ports -quiet *rst_n]
+set data_inputs [delete_from_list [all_inputs] [concat [get_ports clk] $resets]]
+set_input_delay -max $io_delay -clock clk $data_inputs
+set_input_delay -min 0 -clock clk $data_inputs
+set_output_delay -max $io_delay -clock clk [all_outputs]
+set_output_delay -min 0 -clock clk [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.898 [all_outputs]
 
-# The synchronous reset comes from the reset synchronizer and reaches every
-# flop, so its tree is built in layout. We time data pins only before
-# placement and leave the reset to the layout flow.
-set_false_path -from [get_ports rst_n]
+# The synchronous resets come from the reset synchronizers and reach every
+# flop, so their trees are built in layout. We time data pins only before
+# placement and leave the resets to the layout flow.
+if {[llength $resets] > 0} {
+  set_false_path -from $resets
+}
+
+# The port number of a per-port unit is a constant at its instance
+foreach name $::env(SYN_STATIC_INPUTS) {
+  set static [get_ports -quiet $name]
+  if {[llength $static] == 0} {
+    set static [get_ports -quiet "$name\\\[*\\\]"]
+  }
+  if {[llength $static] > 0} {
+    set_false_path -from $static
+  }
+}
 
 set worst [worst_slack -max]
 set cells 0
+set flops 0
+set macros 0
 foreach cell [get_cells -hierarchical *] {
-  if {![get_property $cell is_hierarchical]} {
-    incr cells
+  if {[get_property $cell is_hierarchical]} {
+    continue
+  }
+  incr cells
+  set ref [get_property $cell ref_name]
+  if {[string match DFF* $ref] || [string match ASYNC_DFF* $ref]} {
+    incr flops
+  } elseif {[string match fake* $ref]} {
+    incr macros
   }
 }
 
@@ -46,6 +76,8 @@ puts $report "clock_period_ps $period"
 puts $report "io_delay_ps $io_delay"
 puts $report "worst_setup_slack_ps [format %.1f $worst]"
 puts $report "cells $cells"
+puts $report "flops $flops"
+puts $report "macros $macros"
 close $report
 
 report_checks -path_delay max -format full_clock_expanded -digits 1 \
@@ -53,4 +85,42 @@ report_checks -path_delay max -format full_clock_expanded -digits 1 \
 report_tns -digits 1 >> $out/timing.rpt
 report_check_types -max_slew -max_capacitance -violators >> $out/timing.rpt
 
-puts "$unit WNS [format %.0f $worst] cells $cells"
+# Logic between each port and the nearest flop, per bus. A port with at most
+# 150 ps (a clock-to-output and a buffer or two) is counted as registered, so
+# the unit on the other side of it has the whole period less its own share.
+set buses {}
+foreach port [concat [all_inputs] [all_outputs]] {
+  set name [regsub {\[[0-9]+\]$} [get_full_name $port] {}]
+  if {[lsearch -exact $buses $name] < 0 && $name ne "clk" && ![string match *rst_n $name]} {
+    lappend buses $name
+  }
+}
+set boundary [open $out/boundary.rpt w]
+puts $boundary [format "%-28s %-6s %10s %s" port dir "logic_ps" kind]
+foreach name [lsort $buses] {
+  set ports [get_ports -quiet $name]
+  if {[llength $ports] == 0} {
+    set ports [get_ports "$name\\\[*\\\]"]
+  }
+  set direction [get_property [lindex $ports 0] direction]
+  if {$direction eq "input"} {
+    set paths [find_timing_paths -from $ports -path_delay max -group_path_count 1]
+  } else {
+    set paths [find_timing_paths -to $ports -path_delay max -group_path_count 1]
+  }
+  if {[llength $paths] == 0} {
+    puts $boundary [format "%-28s %-6s %10s %s" $name $direction - unconstrained]
+    continue
+  }
+  set arrival [get_property [lindex [get_property [lindex $paths 0] points] end] arrival]
+  if {$direction eq "input"} {
+    set logic [expr {$arrival - $io_delay}]
+  } else {
+    set logic $arrival
+  }
+  set kind [expr {$logic <= 150.0 ? "registered" : "logic"}]
+  puts $boundary [format "%-28s %-6s %10.1f %s" $name $direction $logic $kind]
+}
+close $boundary
+
+puts "$unit WNS [format %.0f $worst] cells $cells flops $flops macros $macros"

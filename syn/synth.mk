@@ -1,8 +1,12 @@
-# Unit synthesis of the scheduler: Yosys onto ASAP7 RVT cells, then setup
-# timing with OpenSTA at the slow corner. Included by the top Makefile.
+# Unit synthesis: Yosys onto ASAP7 RVT cells with the RAMs on the platform's
+# macros, then setup timing with OpenSTA at the slow corner. Included by the
+# top Makefile. make synth runs every unit at 32 ports; one unit alone is
+# make synth-<unit>, and SYNTH_UNITS picks a subset for the summary.
 
-SYNTH_UNITS ?= mcq_request_agg mcq_match_engine
-SYNTH_DIR := build/synth
+SYNTH_ALL_UNITS := mcq_ingress_port mcq_admission mcq_ingress_buffer mcq_request_agg \
+	mcq_match_engine mcq_crossbar mcq_output_queue mcq_egress_sched mcq_csr
+SYNTH_UNITS ?= $(SYNTH_ALL_UNITS)
+SYNTH_DIR := $(BUILD)/synth
 SYNTH_CLOCK_PS := 2353
 SYNTH_PORTS ?= 32
 SYNTH_LIB_SRC = $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -11,25 +15,39 @@ SYNTH_LIBS := asap7sc7p5t_AO_RVT_SS_nldm_211120.lib \
 	asap7sc7p5t_OA_RVT_SS_nldm_211120.lib \
 	asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib \
 	asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+# Every RAM shape the wrappers can pick (rtl/common/mcq_ram_asap7_pkg.sv)
+SYNTH_MACRO_LIBS := fakeram7_256x256.lib fakeram7_64x256.lib fakeram7_2048x39.lib \
+	fakeram7_128x64.lib fakeram7_256x34.lib fakeram7_256x32.lib \
+	fakeregfile_128x64.lib fakeregfile_64x64.lib fakeregfile_32x46.lib
 
-# Every RTL file but checkers, macro models and the switch top, which the
-# wrappers replace. slang takes them in any order.
-SYNTH_RTL_FILES = $(filter-out %_chk.sv %_bind.sv rtl/top/%,$(sort $(wildcard rtl/*/*.sv)))
+# Every RTL file but checkers and the switch top, which the wrappers replace.
+# The macro simulation models sit one folder deeper and are not read, because
+# the macros come from their Liberty files. slang takes the files in any order.
+SYNTH_RTL_FILES = $(filter-out %_chk.sv %_bind.sv rtl/top/mcq_top.sv,$(sort $(wildcard rtl/*/*.sv)))
 synth_unit_files = $(SYNTH_RTL_FILES) syn/$(1)_syn.sv
 
 # Modules repeated across an array, synthesized once and kept as blocks
 SYNTH_KEEP_mcq_request_agg := mcq_request_agg_row
 
+# Inputs that are constant in the switch top and not timed: the port number
+# of a per-port unit is tied off at its instance
+SYNTH_STATIC_INPUTS := port_id
+
 .PHONY: synth
 synth: $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/$(unit)/timing.rpt)
 	@status=0; \
+	printf '%-22s %10s %10s %9s %7s\n' unit "WNS (ps)" cells flops macros; \
 	for unit in $(SYNTH_UNITS); do \
-	  line=$$(grep -E "^$$unit WNS -?[0-9]+ cells [0-9]+$$" $(SYNTH_DIR)/$$unit/summary.txt 2>/dev/null || true); \
+	  line=$$(grep -E "^$$unit WNS -?[0-9]+ cells [0-9]+ flops [0-9]+ macros [0-9]+$$" \
+	    $(SYNTH_DIR)/$$unit/summary.txt 2>/dev/null || true); \
 	  if [ -z "$$line" ]; then echo "FAIL synth: no summary for $$unit"; status=1; continue; fi; \
-	  echo "$$line"; \
+	  set -- $$line; printf '%-22s %10s %10s %9s %7s\n' $$1 $$3 $$5 $$7 $$9; \
 	  case "$$line" in *" WNS -"*) echo "FAIL synth: $$unit misses $(SYNTH_CLOCK_PS) ps"; status=1;; esac; \
 	done; \
 	exit $$status
+
+$(foreach unit,$(SYNTH_ALL_UNITS),$(eval synth-$(unit): $(SYNTH_DIR)/$(unit)/timing.rpt))
+.PHONY: $(addprefix synth-,$(SYNTH_ALL_UNITS))
 
 $(SYNTH_DIR)/lib/%.lib: | $(SYNTH_DIR)/lib
 	@test -n "$(FLOW_HOME)" || { echo "FAIL synth: FLOW_HOME is not set"; exit 1; }
@@ -43,20 +61,23 @@ $(SYNTH_DIR)/lib:
 # One netlist, timing report and summary line per unit
 define synth_unit_rule
 $(SYNTH_DIR)/$(1)/timing.rpt: $(call synth_unit_files,$(1)) syn/synth_unit.tcl syn/sta_unit.tcl syn/abc.script \
-		$(addprefix $(SYNTH_DIR)/lib/,$(SYNTH_LIBS))
-	@test -f syn/$(1)_syn.sv -a -f rtl/sched/$(1).sv || \
+		$(addprefix $(SYNTH_DIR)/lib/,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS))
+	@test -f syn/$(1)_syn.sv -a -n "$(wildcard rtl/*/$(1).sv)" || \
 	  { echo "FAIL synth: sources of $(1) missing"; exit 1; }
 	rm -rf $(SYNTH_DIR)/$(1)
 	mkdir -p $(SYNTH_DIR)/$(1)
 	TMPDIR=/tmp TERM=xterm SYN_TOP=$(1)_syn SYN_KEEP="$(SYNTH_KEEP_$(1))" SYN_OUT=$(SYNTH_DIR)/$(1) \
-	  SYN_FILES="$$(call synth_unit_files,$(1))" SYN_DEFINES="MCQ_NUM_PORTS=$(SYNTH_PORTS)" \
-	  SYN_LIB_DIR=$(SYNTH_DIR)/lib SYN_CLOCK_PS=$(SYNTH_CLOCK_PS) \
+	  SYN_FILES="$$(call synth_unit_files,$(1))" \
+	  SYN_DEFINES="MCQ_NUM_PORTS=$(SYNTH_PORTS) MCQ_ASAP7_MACROS" \
+	  SYN_LIB_DIR=$(SYNTH_DIR)/lib SYN_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" SYN_CLOCK_PS=$(SYNTH_CLOCK_PS) \
 	  SYN_ABC_SCRIPT=syn/abc.script \
 	  yosys -q -l $(SYNTH_DIR)/$(1)/yosys.log -c syn/synth_unit.tcl
 	TMPDIR=/tmp SYN_TOP=$(1)_syn SYN_UNIT=$(1) SYN_OUT=$(SYNTH_DIR)/$(1) \
-	  SYN_LIB_DIR=$(SYNTH_DIR)/lib SYN_CLOCK_PS=$(SYNTH_CLOCK_PS) \
+	  SYN_LIB_DIR=$(SYNTH_DIR)/lib SYN_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" SYN_CLOCK_PS=$(SYNTH_CLOCK_PS) \
+	  SYN_STATIC_INPUTS="$(SYNTH_STATIC_INPUTS)" \
 	  sta -no_init -no_splash -exit syn/sta_unit.tcl > $(SYNTH_DIR)/$(1)/sta.log 2>&1
-	grep -E "^$(1) WNS -?[0-9]+ cells [0-9]+$$$$" $(SYNTH_DIR)/$(1)/sta.log > $(SYNTH_DIR)/$(1)/summary.txt
+	grep -E "^$(1) WNS -?[0-9]+ cells [0-9]+ flops [0-9]+ macros [0-9]+$$$$" $(SYNTH_DIR)/$(1)/sta.log \
+	  > $(SYNTH_DIR)/$(1)/summary.txt
 	grep -q "^worst_setup_slack_ps " $$@
 endef
-$(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_unit_rule,$(unit))))
+$(foreach unit,$(SYNTH_ALL_UNITS),$(eval $(call synth_unit_rule,$(unit))))

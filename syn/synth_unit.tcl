@@ -1,6 +1,7 @@
 # Unit synthesis with Yosys onto the ASAP7 RVT slow-corner cells.
 # Environment: SYN_TOP, SYN_KEEP, SYN_FILES, SYN_DEFINES, SYN_OUT,
-# SYN_LIB_DIR, SYN_CLOCK_PS and SYN_ABC_SCRIPT, all set by syn/synth.mk.
+# SYN_LIB_DIR, SYN_MACRO_LIBS, SYN_CLOCK_PS and SYN_ABC_SCRIPT, all set by
+# syn/synth.mk.
 
 yosys -import
 
@@ -30,16 +31,28 @@ foreach lib $cell_libs {
   lappend lib_args -liberty $lib
 }
 
+# RAM macros are read as black boxes, which the RAM wrappers instantiate
+set macro_libs {}
+if {[info exists ::env(SYN_MACRO_LIBS)]} {
+  foreach lib $::env(SYN_MACRO_LIBS) {
+    lappend macro_libs $lib_dir/$lib
+  }
+}
+set stat_args $lib_args
+foreach lib $macro_libs {
+  lappend stat_args -liberty $lib
+}
+
 set constr [open $out/abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
 close $constr
 
 proc read_design {design_top blackboxes} {
-  global cell_libs
+  global cell_libs macro_libs
   design -reset
   # Cells as black boxes, so that the checks know their pin directions
-  foreach lib $cell_libs {
+  foreach lib [concat $cell_libs $macro_libs] {
     read_liberty -overwrite -setattr liberty_cell -lib $lib
   }
   set slang_args [list -D SYNTHESIS --ignore-assertions --top $design_top]
@@ -55,7 +68,7 @@ proc read_design {design_top blackboxes} {
 }
 
 proc map_design {design_top report_name} {
-  global dff_lib dont_use lib_args out clock_ps
+  global dff_lib dont_use lib_args stat_args out clock_ps
   synth -flatten -top $design_top
   opt -purge
   dfflibmap -liberty $dff_lib {*}$dont_use
@@ -67,7 +80,7 @@ proc map_design {design_top report_name} {
   opt_clean -purge
   hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
   tee -o $out/$report_name.check.rpt check -mapped
-  tee -o $out/$report_name.stat.rpt stat {*}$lib_args
+  tee -o $out/$report_name.stat.rpt stat {*}$stat_args
   check -assert -mapped
 }
 

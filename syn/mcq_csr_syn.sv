@@ -1,0 +1,69 @@
+// Flat-port wrapper of mcq_csr for unit synthesis and timing
+module mcq_csr_syn
+  import mcq_pkg::*;
+(
+    input logic clk,
+    input logic core_rst_n,
+    input logic csr_rst_n,
+
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_DATA_W-1:0] pwdata,
+    input  logic [           3:0] pstrb,
+    input  logic [           2:0] pprot,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
+
+    output logic irq,
+
+    output global_cfg_t                   cfg_glb,
+    output class_cfg_t  [NUM_CLASSES-1:0] cfg_cls,
+    output port_cfg_t   [  NUM_PORTS-1:0] cfg_port,
+    output port_mask_t                    cfg_port_up,
+
+    input ingress_events_t   [NUM_PORTS-1:0] events_ingress,
+    input admission_events_t [NUM_PORTS-1:0] events_admission,
+    input buffer_events_t    [NUM_PORTS-1:0] events_buffer,
+    input oq_events_t        [NUM_PORTS-1:0] events_oq,
+    input egress_events_t    [NUM_PORTS-1:0] events_egress
+);
+
+  mcq_cfg_if cfg ();
+  mcq_event_if events[NUM_PORTS] ();
+
+  assign cfg_glb     = cfg.glb;
+  assign cfg_cls     = cfg.cls;
+  assign cfg_port    = cfg.port;
+  assign cfg_port_up = cfg.port_up;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    assign events[p].ingress   = events_ingress[p];
+    assign events[p].admission = events_admission[p];
+    assign events[p].buffer    = events_buffer[p];
+    assign events[p].oq        = events_oq[p];
+    assign events[p].egress    = events_egress[p];
+  end
+
+  mcq_csr u_csr (
+      .clk       (clk),
+      .core_rst_n(core_rst_n),
+      .csr_rst_n (csr_rst_n),
+      .paddr     (paddr),
+      .psel      (psel),
+      .penable   (penable),
+      .pwrite    (pwrite),
+      .pwdata    (pwdata),
+      .pstrb     (pstrb),
+      .pprot     (pprot),
+      .prdata    (prdata),
+      .pready    (pready),
+      .pslverr   (pslverr),
+      .irq       (irq),
+      .cfg       (cfg.csr),
+      .events    (events)
+  );
+
+endmodule
