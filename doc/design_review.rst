@@ -179,10 +179,15 @@ that the covering test is not in place yet.
        overtook it.
      - high
      - The specification keeps the order for unicast and multicast together.
-       Arrivals are stamped per input and class, and a cell requests an
-       output only after every older cell of that class for that output has
-       been taken.
-     - Not in place: multicast is not built yet.
+       Each input counts, per class and output, the multicast cells enqueued
+       and the claims made. A unicast cell stores the enqueue count as its
+       barrier and joins its VOQ's schedulable count only once the claims
+       have reached it, and the multicast head is hidden for an output while
+       older unicast cells of its VOQ can still leave (rows 18 to 22).
+     - Top tests ``mcast_order_pairs`` (both cases, unicast behind and ahead
+       of multicast with the output back-pressured), ``mcast_mix_*`` (order
+       per input, output and class over both kinds of cell), unit test
+       ``ingress_buffer_order_p8``.
    * - 15
      - With a link delay of 20 cycles and ``port_up`` low for only 4 cycles,
        a cell and a credit sent before the fall arrive after the rise. The
@@ -225,8 +230,8 @@ that the covering test is not in place yet.
        released cell not yet issued. Ready VOQs form a vector with a
        round-robin walker, so nothing overflows.
      - Unit test ``ingress_buffer_order_p8`` (this case at eight ports,
-       judged by the per-output order check of the bench). The top-level
-       test of the case is not run here.
+       judged by the per-output order check of the bench), top tests
+       ``review_mcast_order8`` and ``review_mcast_order`` (32 ports).
    * - 19
      - An input alternates unicast and multicast cells to one output. The
        multicast cell waited for the unicast cell to issue, and the next
@@ -237,7 +242,8 @@ that the covering test is not in place yet.
        late fill when an older matching in flight holds that cell.
      - The buffer side is exercised by ``ingress_buffer_mcast_p8`` and
        ``ingress_buffer_mcast_p4``, whose scheduler model uses the mask
-       that way. The throughput test at the top level is not run here.
+       that way. The top test ``review_mcast_alternate`` measures 0.39 of the
+       line rate, which misses the target (known issue).
    * - 20
      - M1 {9, 12} then M2 {9}. M1 is claimed and a reclaim or a port removal
        takes output 9 from M2 without a claim. The claim count for output 9

@@ -36,7 +36,10 @@ module mcq_ingress_buffer_mcast
     input  logic         pop_grant,
     output logic         pop_link_used,
     input  ib_addr_t     link_next,
+    // At four ports a barrier is wider than the multicast fields
+    /* verilator lint_off UNUSEDSIGNAL */
     input  link_fields_t link_fields,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Owner tag clears of heads that leave
     output logic     tag_clear_valid,

@@ -284,10 +284,13 @@ module mcq_ingress_buffer_queue
   // Error location for the log: the cell whose link was read, and syndrome
   ib_addr_t s3_addr;
   logic [PTR_CODE_W-IB_ADDR_W-1:0] s3_syndrome;
+  logic [PTR_CODE_W-1:0] link_read_code;
 
   always_ff @(posedge clk) begin
-    s3_addr <= s2_head;
+    s3_addr <= link_read_addr;
   end
+
+  assign link_read_code = link_word[PTR_CODE_W-1:0];
 
   for (genvar k = 0; k < PTR_CODE_W - IB_ADDR_W - 1; k++) begin : g_syndrome
     localparam ib_addr_t COVER = IB_ADDR_W'(mcq_secded_pkg::cover_mask(IB_ADDR_W, k));

@@ -38,12 +38,14 @@ module mcq_voq_cells_chk
     end
   end
 
+  // Reset per counter, because one reset value of the whole array exceeds
+  // Verilator's replication limit at 32 ports
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cells <= '0;
-    end else begin
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        for (int q = 0; q < NUM_VOQ; q++) begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int q = 0; q < NUM_VOQ; q++) begin
+        if (!rst_n) begin
+          cells[i][q] <= '0;
+        end else begin
           cells[i][q] <= cells[i][q] + cells_t'(inc_valid[i] && inc_voq[i] == voq_t'(q)) -
               cells_t'(take[i] && take_voq[i] == voq_t'(q));
         end

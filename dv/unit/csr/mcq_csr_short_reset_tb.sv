@@ -42,6 +42,13 @@ module mcq_csr_short_reset_tb;
 
   mcq_cfg_if cfg ();
   mcq_event_if events[NUM_PORTS] ();
+  mcq_flush_if flush[NUM_PORTS] ();
+
+  // Every unit answers a flush request at once
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_flush
+    assign flush[p].buffer_done = flush[p].request;
+    assign flush[p].oq_done     = flush[p].request[p];
+  end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_events
     assign events[p].ingress   = ev_ingress[p];
@@ -67,7 +74,8 @@ module mcq_csr_short_reset_tb;
       .pslverr   (pslverr),
       .irq       (irq),
       .cfg       (cfg.csr),
-      .events    (events)
+      .events    (events),
+      .flush     (flush)
   );
 
   string           run_name;

@@ -15,8 +15,10 @@ queues until the egress scheduler sends them.
             |                                   |       ^ issue         |
             |                    counts v       |       |               |
             |             request aggregation -> matching engine        |
-            |             (counts, holds,        (4 pipelined iSLIP     |
-            |              back-pressure)         iterations, wavefront)|
+            |             (counts, live holds,   (RR or QPS starter,    |
+            |              back-pressure)         4 iSLIP iterations,   |
+            |                                     wavefront, issue)     |
+            |             multicast scheduler <-> early alloc, late fill|
             |                                   | read-out, planes A/B  |
             |                                   v                       |
             |                  crossbar (2 planes, 32 x 32 x 512)       |
@@ -37,27 +39,53 @@ covers each finding, is in `doc/design_review.rst`. Software uses
 ## Features
 
 What works in this release, each exercised by the unit benches and the
-top-level tests of `make test`:
+top-level tests of `make test` (8-port and 32-port builds):
 
-- Unicast switching on all 32 ports in eight classes, with order kept per
-  input, output and class and the header and payload passed unchanged.
+- Unicast and multicast switching on all 32 ports in eight classes, with the
+  header and payload passed unchanged. A multicast cell is copied to every
+  output of its fanout that is up, and its fanout splits across matchings
+  as outputs become free, so a back-pressured output never holds up the
+  other copies.
+- Order per input, output and class for unicast and multicast together.
+  Each input counts multicast enqueues and claims per class and output, a
+  unicast cell carries the enqueue count as its barrier, and a release
+  walker moves cells into the schedulable counts once their barrier is
+  reached. The multicast head is hidden for an output while older unicast
+  cells of that VOQ can still leave.
 - Receive framing with resynchronization, header CRC-16, class mapping, and
   every drop of the error table counted per port or per port and class.
 - Dynamic-threshold admission for lossy classes (power-of-two factors per
   class), per-class lossless reserves with credit advertisement and return on
-  `rx_credit_*`, and `port_up` with a programmable minimum low time.
+  `rx_credit_*`, and `port_up` with a programmable minimum low time. A
+  lossless multicast cell returns its credit when its buffer is freed after
+  the last read-out.
 - Input buffers of 1,024 cells in four banks, with SECDED on data and link
-  pointers, a free list behind a bump allocator, and two dequeues per slot.
-- Request aggregation with saturating schedulable counts and in-flight holds,
-  and a matching engine with four pipelined iSLIP iterations behind a priority
-  filter, an iteration budget of 1 to 4, and a wavefront completion pass that
-  makes every issued matching maximal. Eight matchings are in flight.
+  pointers, a free list behind a bump allocator, two dequeues per slot,
+  multicast heads per class and reference counts for multicast read-outs.
+- Request aggregation with saturating schedulable counts, and a matching
+  engine with a round-robin or queue-proportional starter
+  (`SCHED_CTRL.STARTER`), four pipelined iSLIP iterations behind a priority
+  filter, an iteration budget of 1 to 4, and a wavefront completion pass
+  that makes every issued matching maximal. Eight matchings are in flight.
+  A younger matching may request a pair that an older one holds only as
+  pending, and the engine masks it live until the older one has settled, so
+  single-cell queues are served one per matching without being taken twice.
+- A multicast scheduler with one offer per input per matching, early
+  allocation with a shared pointer per level and a weighted turn against
+  unicast (`SCHED_CTRL.MCAST_WEIGHT`), and a late fill after the completion
+  pass that leaves no free output next to a visible offer.
 - Two crossbar planes with fixed latency, output queues of 256 cells with
   back-pressure headroom, SECDED checked on all four beats before a cell is
   sent, strict priority plus DWRR, downstream credits and rate pacing from 25
   to 200 Gb/s.
-- APB4 registers, 48-bit counters fed by per-counter accumulators, and
-  interrupts.
+- Port disable as a sequence (mask, drain of matchings in flight, flush,
+  `PORT_STATUS.DISABLED`), with the output queue emptied and its cells
+  counted in `FLUSH_DROPS`. The input-buffer part of the flush is not built
+  (see Known issues).
+- APB4 registers, 48-bit counters fed by per-counter accumulators,
+  interrupts, and error logs of the first corrected and uncorrectable error
+  per source (input-buffer data, input-buffer pointers, output-queue data)
+  with location, syndrome and overflow.
 
 ## Build and test
 
@@ -73,74 +101,115 @@ make lint test elab mutants
 | `lint` | Verilator `-Wall` and slang on the shipped 32-port build, at 4 ports, and on the ASAP7 macro path. Waivers with their reasons are in `rtl/lint/verilator_waivers.vlt`. |
 | `test` | every unit bench in `dv/unit/*/test.mk` and every top-level test in `dv/top/test.mk`, with assertions on and fixed seeds |
 | `elab` | Yosys reads the design at 16 and 4 ports and fails on a latch, a loop, or an undriven or multiply driven net. `elab-p32` runs the full size. |
-| `mutants` | the deliberate test-bug table in `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/units_in_ci.txt` (common, sched, output, top) |
+| `mutants` | the deliberate test-bug table in `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/units_in_ci.txt` (common, sched, output, top, csr) |
 | `perf` | the full-length queue and throughput runs and the latency of every pair, outside CI |
-| `synth` | Yosys synthesis and OpenSTA timing of `mcq_match_engine` and `mcq_request_agg` at 32 ports |
+| `synth` | Yosys synthesis and OpenSTA timing of every unit at 32 ports, RAMs on the ASAP7 macros, outside CI |
+| `formal` | SymbiYosys proofs at four ports (`formal/README.rst`), outside CI |
 
 CI runs `bash .ci/run`, which checks the tools, installs any missing Debian
-package, and runs `make lint elab test` and then `make mutants`. A test that
+package, and runs `make test lint elab` and then `make mutants`. Verilator
+writes split C++ that is compiled in the job slots of the calling make, and
+every model configuration is built once for all its tests. A test that
 fails because of a known design problem is listed in `dv/known_failing.txt`.
-It still runs and is reported, and it does not fail the target. The whole CI
-run takes about 30 minutes on 8 cores, which is above the ten minutes aimed
-at, because the 32-port model takes about ten minutes to compile and runs at a
-few hundred cycles per second.
+It still runs and is reported, and it does not fail the target. The CI time
+on a quiet machine was not measured for this release (see Known issues).
 
 ## Measured results
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Zero-load latency, last beat in to first beat out | at most 80 cycles | 38 to 44 cycles over all 1,024 pairs | `test` (`latency`, one pair in seven) and `perf` (`latency_all_pairs`) |
-| Mean total queue, uniform Bernoulli unicast, N = 4, 8, 16, 32 at λ = 0.5, 0.8, 0.9, 50,000 slots | at most 5Nλ/(2(1−λ)) and 5 × OQ | met at all 12 points, 0.89 to 1.11 × the OQ model (N = 32: 8.5, 46.8 and 117.2 cells against bounds of 80, 320 and 720) | `perf` (`perf_queue_n*`) |
-| Delivered throughput, λ = 0.95, 200,000 slots, uniform, diagonal and hot-spot | at least 99.5 %, no lossless drop | 100 % of about 6.08 million cells on each pattern after the drain, no lossless drop | `perf` (`perf_tput_*`) |
+| Mean total queue, uniform Bernoulli unicast, N = 4, 8, 16, 32 at λ = 0.5, 0.8, 0.9, 50,000 slots | at most 5Nλ/(2(1−λ)) and 5 × OQ | met at all 12 points, 0.89 to 1.11 × the OQ model (N = 32: 8.5, 46.8 and 117.2 cells against bounds of 80, 320 and 720), measured before the live holds and the multicast order mechanism were added | `perf` (`perf_queue_n*`) |
+| Mean total queue, N = 8, λ = 0.9, 2,000 slots, round-robin and queue-proportional starter | at most 180 and 5 × OQ | 28.29 and 27.74 cells (OQ model 27.67) | `test`-style runs of `perf_queue` at 8 ports |
+| Delivered throughput, λ = 0.95, 200,000 slots, uniform, diagonal and hot-spot | at least 99.5 %, no lossless drop | 100 % of about 6.08 million cells on each pattern after the drain, no lossless drop, measured before this release's scheduler changes | `perf` (`perf_tput_*`) |
+| Single cells of one input for three outputs, 8 ports | one per matching (2 cycles) | 2.97 cycles apart on average (round-robin), 2.50 with the starter | `test` (`review_three_single_cells`, body run at 8 ports) |
+| Multicast share at one saturated output, `MCAST_WEIGHT` 0, 1, 3 | 0, 1/2, 3/4 (doc/interface.rst, Multicast) | 0.0000, 0.5000, 0.7502 | `test` (`mcast_weight`) |
+| Multicast to every port with half the outputs back-pressured, 8 ports | free half served at once | copies to the free half 36 cycles after arrival, unicast to the free half at 99.9 % of its arrival rate | `test` (`mcast_half_blocked`) |
+| Unicast and multicast alternating on one output | near line rate | 0.39 of the line rate (missed, see Known issues) | `test` (`review_mcast_alternate`) |
+| Other outputs while all inputs send to one output whose downstream credits are held at zero | keep their throughput | at worst 98.63 % of offered load (32 ports), 99.71 % (8 ports), no lossless drop, stalled cells drain in order | `test` (`lossless_hotspot_stall`, `lossless_hotspot_stall8`) |
 | DWRR shares, quanta 1:2:3:4 | configured shares | 0.100, 0.200, 0.300, 0.400 | `test` (`classes`) |
 | Pacing at 25, 100, 200 Gb/s | configured rate | 24.99, 100.02, 200.01 Gb/s | `test` (`pacing`) |
-| `mcq_match_engine` at 32 ports, ASAP7 slow corner, 2.353 ns | no negative slack | +576 ps, 502,681 cells (before layout) | `synth` |
-| `mcq_request_agg` at 32 ports, same conditions | no negative slack | +413 ps, 832,629 cells (before layout) | `synth` |
-| Simulation speed of the 32-port model | none | about 430 cycles per CPU second | `test` (`sim_speed`) |
+| Simulation speed of the 32-port model | none | about 430 cycles per CPU second (before multicast) | `test` (`sim_speed`) |
+
+Unit synthesis at 32 ports, ASAP7 RVT slow corner, 2.353 ns, before layout,
+with 20 % of the period as input and output delay on unit ports (`make
+synth`). The top is timed unit by unit. Its unit boundaries are registered on
+at least one side, with at most about 115 ps of logic on the driving side,
+except a few paths listed in Known issues.
+
+| Unit | Worst setup slack | Cells | Flops | RAM macros |
+| --- | --- | --- | --- | --- |
+| `mcq_ingress_port` | +1613 ps | 4,565 | 1,168 | 0 |
+| `mcq_admission` | +841 ps | 3,614 | 372 | 0 |
+| `mcq_ingress_buffer` | +759 ps | 90,701 | 12,824 | 72 |
+| `mcq_output_queue` | +1094 ps | 47,269 | 7,047 | 12 |
+| `mcq_egress_sched` | +810 ps | 7,667 | 1,241 | 0 |
+| `mcq_csr` | +730 ps | 109,306 | 21,051 | 18 |
+| `mcq_match_engine` | +576 ps (before the live holds and the starter) | 502,681 | | |
+| `mcq_request_agg` | +413 ps (before the live holds) | 832,629 | | |
+
+The input-buffer row predates the multicast and order logic, and the engine
+and request aggregation rows predate this release's scheduler changes. The
+crossbar and the multicast scheduler have no full-size figure yet.
 
 CI runs the queue and throughput targets in shortened form only: two queue
-points (N = 8 at λ = 0.8 and N = 32 at λ = 0.9) and the three throughput
-patterns over 2,000 slots, and the latency of one pair in seven. A
-short run is not evidence that a target is met. The full sweep and the
-200,000-slot throughput runs are in `make perf`, because one 200,000-slot run
-takes over an hour at this simulation speed. The `perf` figures above come
-from its tests, run one by one on the same 32-port build. The details are in
-`dv/top/README.rst`.
+points (N = 8 at λ = 0.8 and N = 32 at λ = 0.9), the three throughput
+patterns over 2,000 slots, their queue-proportional forms, and the latency of
+one pair in seven. A short run is not evidence that a target is met. The full
+sweep and the 200,000-slot throughput runs are in `make perf`, because one
+200,000-slot run takes over an hour at this simulation speed. The details are
+in `dv/top/README.rst`.
 
 ## Known issues
 
-- Multicast is not scheduled. The multicast scheduler is not built, so
-  multicast cells are checked, admitted and queued but never sent, and their
-  buffers are not returned. The engine's early-allocation and late-fill stages
-  are in place with their claim inputs tied off.
-- The queue-proportional starter is not built. `SCHED_CTRL.STARTER` is stored
-  and the engine runs round-robin in either setting.
-- Port disable does not flush. Clearing `PORT_CTRL.ENABLE` (or `preset_n`)
-  lowers `port_up` and removes the port from scheduling, but cells already
-  queued at its input, for its output at other inputs, and in its output queue
-  stay there. `FLUSH_DROPS` therefore never counts.
-- Link-pointer quarantine, the reclaim walk, the ECC error logs, and the
-  return of lost free-list addresses on re-enable are not built.
-  Uncorrectable pointer errors are counted only.
-- An input holding single cells for three outputs sends one cell about every
-  six cycles rather than one per two-cycle matching (test
-  `review_three_single_cells`, listed as failing). A matching holds a pair
-  until its first accept, four cycles after its snapshot, so the next two
-  snapshots cannot request the same one-cell queues.
-- Mutants: in the first run of the 30-row table, 24 were killed, and four
-  survived (m009, m016 and m018 in the register block's counters, m027 in
-  admission). m019 has no verdict because the draw took the nonblocking
-  assignment `<=` for a comparison, and m017 does not build. The shares of
-  the common pieces, the scheduler, the output side and the top are in CI and
-  all theirs were killed. The register block and ingress shares are kept out
-  of CI until their survivors have a test or an equivalence proof.
-- CI takes about 30 minutes, above the ten minutes aimed at.
+- The input-buffer part of the port-disable flush is not built. The input
+  buffers acknowledge the flush request at once and discard nothing, so cells
+  queued at a disabled input, and cells for it at other inputs, stay queued
+  and leave after the port is enabled again. Tests `port_disable_full`,
+  `port_disable_full8`, `port_disable_several` and `port_up_link_delay`
+  fail on it. Multicast outputs removed because their port is down are not
+  counted in `FLUSH_DROPS` (`mcast_mix_down_8p`).
+- Link-pointer quarantine, the reclaim walk and the return of lost free-list
+  addresses on re-enable are not built. A double-bit link-pointer error frees
+  an address twice and trips the buffer checker (`ecc_ib_link`).
+- Unicast and multicast cells alternating on one output reach 0.39 of the
+  line rate, not near line rate (`review_mcast_alternate`). The earliest claim
+  of a multicast head behind an older unicast match is the late fill of the
+  next matching, and the next unicast cell then waits for that claim.
+- `resets8_mcast`: under `preset_n`, outputs start a cell in the cycle
+  `port_up` falls while cells are still queued.
+- Not yet run on the merged design at 32 ports: `review_three_single_cells`
+  (and its starter form), `review_mcast_order`, `mcast_mix_1c_32p`,
+  `mcast_mix_8c_32p`, and the starter forms of the shortened performance
+  runs. They are listed in `dv/known_failing.txt` until a run shows them.
+- The queue and throughput figures of `make perf` were measured before the
+  live holds, the starter and multicast were added, and have not been
+  measured again. The queue-proportional figure at N = 32 and λ = 0.9 is not
+  measured.
+- Timing: the engine and request aggregation were not synthesized again
+  after the live holds and the starter (request aggregation grew to about
+  1.17 million cells, whose timing run ran out of memory). The crossbar, the
+  multicast scheduler (an 8-port run gave +322 ps) and the input buffer with
+  its order logic (about 14,000 flops per input, above the architecture's
+  8,000) have no 32-port figure. Unchecked boundary paths: `rx_credit_valid`
+  leaves admission after about 707 ps of logic, and the issue path from the
+  engine into the buffers, crossbar and output queues has no report.
+- Formal (`make formal`): matching validity and maximality and the
+  one-cell-VOQ property are proved only to bounded depths (21 and 19 cycles)
+  and were run on the engine before the live holds, whose maximality is
+  defined over the requests still available. The order proof is not written.
+  Unbounded runs did not close.
+- Mutants: m009 is killed by `csr_short_reset_p4`, m016 and m018 are waived
+  with eqy equivalence proofs, and m017 and m019 left the table because they
+  do not build. m027 in admission is equivalent but over the two-waiver
+  limit, so the ingress share stays out of CI.
+- CI time was not measured on a quiet machine. The 32-port matching-engine
+  bench and request aggregation's checker generate single C++ functions of
+  several megabytes, which compile for over 20 minutes in about 10 GB.
 - `make elab` reads the design at 16 and 4 ports. The 32-port run
-  (`make elab-p32`) needs about 6 minutes and 6 GB and is not part of CI.
+  (`make elab-p32`) is not part of CI.
 - The bound checkers are not gated until the first reset has acted, so they
   report failures on the random state of the first two cycles. The top-level
   testbench counts those and fails only on assertions after the reset.
-- The `PORT_UP_MIN` case with a delayed link (a cell or credit in flight
-  across a short `port_up` low time) is covered by the register-block unit
-  test and the reset tests with no link delay. A top-level run with a
-  20-cycle link delay is not written yet.
+- The lossy admission audit allows 16 cycles for the sampling point that the
+  specification leaves open, and multicast cells are not audited.
