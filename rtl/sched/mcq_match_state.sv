@@ -274,6 +274,7 @@ module mcq_match_state
   for (genvar l = 0; l < MASK_LANES; l++) begin : g_lane
     logic       [MAX_INFLIGHT-1:0] use_hold;
     logic       [MAX_INFLIGHT-1:0] use_issued;
+    port_mask_t [   NUM_PORTS-1:0] taken;
     port_mask_t [   NUM_PORTS-1:0] touched;
 
     // Slot k holds the matching d = lane_slot - k numbers older. It is in
@@ -290,16 +291,23 @@ module mcq_match_state
       end
     end
 
-    // Pairs an older matching can take, by output
+    // Pairs an older matching can take, by input, then turned by output.
+    // Whole-matrix ORs keep the simulation model small.
+    always_comb begin
+      taken = '0;
+      for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
+        if (use_hold[k]) begin
+          taken = taken | hold[k];
+        end
+        if (use_issued[k]) begin
+          taken = taken | issued[k];
+        end
+      end
+    end
+
     for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
       for (genvar i = 0; i < NUM_PORTS; i++) begin : g_input
-        always_comb begin
-          touched[j][i] = 1'b0;
-          for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
-            touched[j][i] = touched[j][i] | (use_hold[k] & hold[k][i][j]) |
-                (use_issued[k] & issued[k][i][j]);
-          end
-        end
+        assign touched[j][i] = taken[i][j];
       end
     end
 
