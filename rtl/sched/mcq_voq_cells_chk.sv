@@ -38,8 +38,8 @@ module mcq_voq_cells_chk
     end
   end
 
-  // Reset per counter, because one reset value of the whole array exceeds
-  // Verilator's replication limit at 32 ports
+  // Reset per counter, because one reset value of the whole array is above
+  // the simulator's replication limit at 32 ports
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int q = 0; q < NUM_VOQ; q++) begin
