@@ -104,7 +104,12 @@ that the covering test is not in place yet.
        drain and flush, re-enable and core reset inside the sequence, register
        reset) and ``output_queue_flush`` and ``output_queue_flush_p4`` (flush
        with cells stored and just landed, drops per class, refill afterwards).
-       The input-buffer part of the flush is not built.
+       Top tests ``port_disable_full`` (32 ports), ``port_disable_full8``,
+       ``port_disable_oq8``, ``port_disable_several``,
+       ``port_disable_after_reset`` and ``port_up_link_delay`` disable and
+       enable ports under traffic with credits held by both partners. The
+       input-buffer part of the flush is not built, and the tests that need
+       it are in the known-failing list.
    * - 7
      - A port disabled while a queued multicast cell named it stayed in the
        cell's residue when the cell reached the head, so the queue stopped.
@@ -198,7 +203,9 @@ that the covering test is not in place yet.
        set above the link round trip, after resets and disables alike.
      - Unit tests ``csr_port_up_p4`` and ``csr_port_up_p32`` (minimum low
        time, re-enable before it has passed), top tests ``resets`` and
-       ``resets8``. The link model has no delay in these runs.
+       ``resets8`` (links without delay), and ``port_up_link_delay`` (links
+       of 20 cycles each way, ``port_up`` low for the minimum after
+       ``rst_n``, a disable and ``preset_n``, no sender above its reserve).
    * - 16
      - An uncorrectable error in beat 3 of a stored cell in the output queue
        is found after beat 0 has left, so corrupted data is sent as good.
@@ -217,7 +224,11 @@ that the covering test is not in place yet.
        the reserves may not exceed the buffer less the spare.
      - Unit tests ``csr_regs_p4`` (overcommit flag at and above the limit)
        and ``ingress_buffer_ecc_p8`` (a lost free-list address makes the pool
-       one smaller). Returning lost addresses is not built yet.
+       one smaller). Top test ``free_list_lossless`` (eight lossless
+       reserves that add up to the buffer less the spare, eight addresses
+       lost, every credited cell kept) and ``free_list_lossless_return``
+       (the same after a disable and enable, which must return the lost
+       addresses). Returning lost addresses is not built yet.
    * - 18
      - Multicast cell M0 {1} waits, then M1 {2..31}, one unicast cell to
        each of outputs 2 to 31 behind M1, then M2 {2..31}. M1 is claimed for

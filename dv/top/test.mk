@@ -105,3 +105,7 @@ $(eval $(call mcq_top_test,ecc_ib_free_list,top8,+seed=ecc_ib_free_list_8p +ram=
 $(eval $(call mcq_top_test,ecc_oq_data,top8,+seed=ecc_oq_data_8p +ram=oq_data))
 $(eval $(call mcq_top_test,perf_queue_n32_l090_short_qps,top32,+seed=perf_queue_n32_l090_qps +ports=32 +load=0.9 +slots=2000 +starter=qps))
 $(eval $(call mcq_top_test,perf_tput_uniform_short_qps,top32,+seed=perf_tput_uniform_qps +pattern=uniform +slots=2000 +starter=qps))
+
+# Lost free-list addresses beside eight full lossless reserves, and their return after a disable
+$(eval $(call mcq_top_test,free_list_lossless,top8,+seed=free_list_lossless_8p))
+$(eval $(call mcq_top_test,free_list_lossless_return,top8,+seed=free_list_lossless_return_8p +rounds=2))

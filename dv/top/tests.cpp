@@ -1004,6 +1004,7 @@ void test_review_mcast_order(Env& env, const TestArgs& args);
 void test_review_mcast_alternate(Env& env, const TestArgs& args);
 void test_mcast_lossless_backpressure(Env& env, const TestArgs& args);
 void test_mcast_weight(Env& env, const TestArgs& args);
+void test_free_list_lossless(Env& env, const TestArgs& args);
 
 const TestEntry* find_test(const std::string& test) {
     static const std::vector<TestEntry> table = {
@@ -1043,6 +1044,7 @@ const TestEntry* find_test(const std::string& test) {
         {"review_mcast_alternate", true, test_review_mcast_alternate},
         {"mcast_lossless_backpressure", true, test_mcast_lossless_backpressure},
         {"mcast_weight", true, test_mcast_weight},
+        {"free_list_lossless", true, test_free_list_lossless},
     };
     const TestEntry* best = nullptr;
     size_t best_length = 0;

@@ -41,6 +41,20 @@ void flip_every_word(const RamInstance& ram, const std::vector<int>& bits) {
             if (!flip_bit(ram, a, b)) throw TestFailure("bit " + std::to_string(b) + " is outside RAM " + ram.path);
 }
 
+// Flips bits of one lane in every word of a data bank. The lane is
+// (address + lane_offset) mod 8, so a log entry must pair ADDRESS and LANE
+// that way, whichever address the design chose for the cell.
+constexpr int kLanes = 8;
+int lane_of(int address, int lane_offset) { return (address + lane_offset) % kLanes; }
+
+void flip_lane_of_every_word(const RamInstance& ram, int lane_offset, const std::vector<int>& lane_bits) {
+    for (int a = 0; a < ram.depth; ++a)
+        for (int b : lane_bits) {
+            const int bit = lane_of(a, lane_offset) * kLaneCodeBits + b;
+            if (!flip_bit(ram, a, bit)) throw TestFailure("bit " + std::to_string(bit) + " is outside RAM " + ram.path);
+        }
+}
+
 uint64_t read_port_counter(Env& env, int p, int k) { return env.read_counter(reg::port_counter(p, k)); }
 
 void expect_irq_cause(Env& env, uint32_t cause, bool want, const std::string& where) {
@@ -64,10 +78,14 @@ constexpr int kBeatLink = 1;
 enum EccLog { kLogIbData = 0, kLogIbDataBad = 1, kLogIbPointer = 2, kLogIbPointerBad = 3, kLogOqData = 4, kLogOqDataBad = 5 };
 
 // The log holds the first error with its port, and OVERFLOW when more came
-// (errors is zero where their number is the design's choice). The beat and
-// lane are those we corrupted; for pointers the beat names the RAM and the
-// lane is zero. A write of one to VALID clears the log.
-void check_log(Env& env, int log, int port, int errors, int beat, int lane, const std::string& where) {
+// (errors is zero where their number is the design's choice). For data the
+// beat is the bank we corrupted and the lane follows from the address; for
+// pointers the beat names the RAM and the lane is zero. A data syndrome has
+// the overall parity in bit 7, which a single-bit error sets and a double-bit
+// error leaves clear beside a nonzero Hamming part. A write of one to VALID
+// clears the log.
+void check_log(Env& env, int log, int port, int errors, int beat, int lane, const std::string& where,
+               int lane_offset = -1, bool correctable = true) {
     const uint32_t status_addr = kEccLogBase + 8 * static_cast<uint32_t>(log);
     const uint32_t status = env.read(status_addr);
     const uint32_t location = env.read(status_addr + 4);
@@ -80,8 +98,16 @@ void check_log(Env& env, int log, int port, int errors, int beat, int lane, cons
         env.require(((status >> 1) & 1) == (errors > 1 ? 1u : 0u), prefix.str() + "OVERFLOW does not match the error count");
     if (beat >= 0) {
         env.require(((location >> 12) & 3) == static_cast<uint32_t>(beat), prefix.str() + "BEAT is not the corrupted bank");
-        env.require(((location >> 16) & 7) == static_cast<uint32_t>(lane), prefix.str() + "LANE is not the corrupted lane");
+        if (lane_offset >= 0) lane = lane_of(static_cast<int>(location & 0x3FF), lane_offset);
+        env.require(((location >> 16) & 7) == static_cast<uint32_t>(lane),
+                    prefix.str() + "LANE is not the lane corrupted at ADDRESS");
         env.require((location >> 24) != 0, prefix.str() + "SYNDROME is zero");
+    }
+    if (lane_offset >= 0) {
+        const uint32_t syndrome = location >> 24;
+        env.require(((syndrome >> 7) & 1) == (correctable ? 1u : 0u),
+                    prefix.str() + "SYNDROME overall parity does not match the number of flipped bits");
+        env.require((syndrome & 0x7F) != 0, prefix.str() + "SYNDROME Hamming part is zero");
     }
     env.write(status_addr, 1);
     env.require(env.read(status_addr) == 0 && env.read(status_addr + 4) == 0, prefix.str() + "not cleared by a write of one");
@@ -101,8 +127,8 @@ std::vector<uint64_t> pending_keys(Env& env, const std::function<bool(const Expe
 
 // Cells of class 0 from `input` held in its buffer by a zero OQ_LIMIT, then
 // an error in every word of `ram`, then released
-void input_buffer_case(Env& env, const RamInstance& ram, int bank, int lane, const std::vector<int>& bits, int input,
-                       const std::vector<int>& outputs, bool correctable, const char* name) {
+void input_buffer_case(Env& env, const RamInstance& ram, int bank, int lane_offset, const std::vector<int>& lane_bits,
+                       int input, const std::vector<int>& outputs, bool correctable, const char* name) {
     set_oq_limit(env, 0, 0);
     env.run(40);
     std::set<uint64_t> sent;
@@ -112,7 +138,7 @@ void input_buffer_case(Env& env, const RamInstance& ram, int bank, int lane, con
     env.run(200);
 
     const uint64_t corrected_before = read_port_counter(env, input, reg::kEccCorrected);
-    flip_every_word(ram, bits);
+    flip_lane_of_every_word(ram, lane_offset, lane_bits);
     set_oq_limit(env, 0, 256);
     env.run(2000);
 
@@ -124,7 +150,7 @@ void input_buffer_case(Env& env, const RamInstance& ram, int bank, int lane, con
         if (corrected != static_cast<uint64_t>(kCells))
             env.error(std::string(name) + ": ECC_CORRECTED should count one per cell read with a corrected beat");
         expect_irq_cause(env, kIrqEccCorrected, true, name);
-        check_log(env, kLogIbData, input, kCells, bank, lane, name);
+        check_log(env, kLogIbData, input, kCells, bank, 0, name, lane_offset, true);
         return;
     }
 
@@ -142,12 +168,12 @@ void input_buffer_case(Env& env, const RamInstance& ram, int bank, int lane, con
     }
     env.require(corrected == 0, std::string(name) + ": a double-bit error was counted as corrected");
     expect_irq_cause(env, kIrqEccUncorrectable, true, name);
-    check_log(env, kLogIbDataBad, input, kCells, bank, lane, name);
+    check_log(env, kLogIbDataBad, input, kCells, bank, 0, name, lane_offset, false);
 }
 
 // Cells of class 0 for `output` held in its output queue by a zero pacer rate
-void output_queue_case(Env& env, const RamInstance& ram, int bank, int lane, const std::vector<int>& bits, int output,
-                       bool correctable, const char* name) {
+void output_queue_case(Env& env, const RamInstance& ram, int bank, int lane_offset, const std::vector<int>& lane_bits,
+                       int output, bool correctable, const char* name) {
     const uint32_t rate_addr = reg::port_base(output) + reg::kRateInc;
     env.write(rate_addr, 0);
     env.run(40);
@@ -162,7 +188,7 @@ void output_queue_case(Env& env, const RamInstance& ram, int bank, int lane, con
     env.require(held.size() + 2 >= static_cast<size_t>(kCells), std::string(name) + ": the zero rate did not hold the cells");
 
     const uint64_t corrected_before = read_port_counter(env, output, reg::kEccCorrected);
-    flip_every_word(ram, bits);
+    flip_lane_of_every_word(ram, lane_offset, lane_bits);
     env.write(rate_addr, env.config.ports[output].rate_inc);
     env.run(2000);
     const uint64_t corrected = read_port_counter(env, output, reg::kEccCorrected) - corrected_before;
@@ -173,7 +199,7 @@ void output_queue_case(Env& env, const RamInstance& ram, int bank, int lane, con
         if (corrected != held.size())
             env.error(std::string(name) + ": ECC_CORRECTED should count one per cell read with a corrected beat");
         expect_irq_cause(env, kIrqEccCorrected, true, name);
-        check_log(env, kLogOqData, output, static_cast<int>(held.size()), bank, lane, name);
+        check_log(env, kLogOqData, output, static_cast<int>(held.size()), bank, 0, name, lane_offset, true);
         return;
     }
     const std::set<uint64_t> held_set(held.begin(), held.end());
@@ -188,7 +214,7 @@ void output_queue_case(Env& env, const RamInstance& ram, int bank, int lane, con
     }
     env.require(corrected == 0, std::string(name) + ": a double-bit error was counted as corrected");
     expect_irq_cause(env, kIrqEccUncorrectable, true, name);
-    check_log(env, kLogOqDataBad, output, static_cast<int>(held.size()), bank, lane, name);
+    check_log(env, kLogOqDataBad, output, static_cast<int>(held.size()), bank, 0, name, lane_offset, false);
 }
 
 }  // namespace
@@ -221,18 +247,16 @@ void test_ecc(Env& env, const TestArgs& args) {
     quiet_background();
 
     if (which == "ib_data") {
-        // A single-bit error in lane 3 of bank 1, then a double-bit error in lane 6 of bank 3
+        // A single-bit error in bank 1, then a double-bit error in bank 3
         const RamInstance& bank1 = one_ram(port_path(input, "u_ingress_buffer.g_bank[1].u_bank"));
         const RamInstance& bank3 = one_ram(port_path(input, "u_ingress_buffer.g_bank[3].u_bank"));
-        input_buffer_case(env, bank1, 1, 3, {3 * kLaneCodeBits + 17}, input, spread, true, "input buffer single-bit");
-        input_buffer_case(env, bank3, 3, 6, {6 * kLaneCodeBits + 5, 6 * kLaneCodeBits + 40}, input, spread, false,
-                          "input buffer double-bit");
+        input_buffer_case(env, bank1, 1, 3, {17}, input, spread, true, "input buffer single-bit");
+        input_buffer_case(env, bank3, 3, 6, {5, 40}, input, spread, false, "input buffer double-bit");
     } else if (which == "oq_data") {
         const RamInstance& bank0 = one_ram(port_path(output, "u_output_queue.g_bank[0].u_bank"));
         const RamInstance& bank2 = one_ram(port_path(output, "u_output_queue.g_bank[2].u_bank"));
-        output_queue_case(env, bank0, 0, 0, {0 * kLaneCodeBits + 63}, output, true, "output queue single-bit");
-        output_queue_case(env, bank2, 2, 7, {7 * kLaneCodeBits + 1, 7 * kLaneCodeBits + 70}, output, false,
-                          "output queue double-bit");
+        output_queue_case(env, bank0, 0, 0, {63}, output, true, "output queue single-bit");
+        output_queue_case(env, bank2, 2, 7, {1, 70}, output, false, "output queue double-bit");
     } else if (which == "ib_link") {
         // One VOQ of twelve cells: every link read meets the error
         const RamInstance& link = one_ram(port_path(input, "u_ingress_buffer.u_queue.u_link"));

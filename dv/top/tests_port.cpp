@@ -193,7 +193,8 @@ void test_port_disable_several(Env& env, const TestArgs& args) {
     disable_under_traffic(env, plan);
 }
 
-// A disable in the first cycle after rst_n ends and an enable in the first cycle after preset_n ends
+// A disable in the first cycle after rst_n ends, an enable in the first cycle after preset_n ends, and a
+// disable in the first cycle after a second preset_n ends
 void test_port_disable_after_reset(Env& env, const TestArgs& args) {
     configure_disable(env);
     env.config.port_up_min = 100;
@@ -279,6 +280,43 @@ void test_port_disable_after_reset(Env& env, const TestArgs& args) {
     for (auto& u : env.up) u.paused = false;
     background(env, everyone, 0.5, {1, 1, 0, 0, 1, 0, 0, 0});
     env.run(2000);
+    finish(env, 400000, false);
+
+    // preset_n with the queues empty, then PORT_CTRL of another port cleared in
+    // the first cycle after it ends. The write meets the disable sequence that
+    // every port runs after preset_n and must change nothing.
+    const int other = (port + 1) % env.ports;
+    for (auto& u : env.up) u.paused = true;
+    env.run(40);
+    env.preset_n = false;
+    env.run_until([&] { return env.register_reset(); }, 4);
+    env.run(60);
+    env.preset_n = true;
+    env.run(2);
+    env.model.register_reset();
+    env.scoreboard.reset_counts();
+    env.config = SwitchConfig(env.ports);
+    for (int p = 0; p < env.ports; ++p) {
+        env.up[p].lossless.fill(false);
+        env.up[p].reserve.fill(0);
+        env.down[p].tx_credits.fill(128);
+    }
+    env.apb.idle_chance = 0.0;
+    bool slverr = false;
+    env.write(reg::port_base(other) + reg::kPortCtrl, 0, 0xF, &slverr);
+    env.apb.idle_chance = 0.3;
+    env.require(!slverr, "PORT_CTRL write in the first cycle after preset_n ended with pslverr");
+    for (int p = 0; p < env.ports; ++p)
+        if (!env.run_until([&] { return read_port_status(env, p) == kStatusDisabled; }, 4000))
+            env.error("PORT_STATUS of port " + std::to_string(p) + " not DISABLED after preset_n and a disable write");
+    env.require(env.up_mask() == 0, "a port came up after preset_n and a disable write");
+    env.config = saved;
+    for (auto& p : env.config.ports) p.enable = false;
+    env.apply_config();
+    env.enable_ports(everyone);
+    for (auto& u : env.up) u.paused = false;
+    background(env, everyone, 0.5, {1, 1, 0, 0, 1, 0, 0, 0});
+    env.run(1500);
     finish(env, 400000, false);
     report_cells(env);
 }
