@@ -49,10 +49,10 @@ LogEntry take_log(Env& env, uint32_t status_addr, const char* name) {
     return entry;
 }
 
-void flip_words(const RamInstance& ram, int first, int count, const std::vector<int>& bits) {
+void flip_words(const RamInstance& ram, int first, int count, const std::vector<int>& bits, int stride = 1) {
     for (int k = 0; k < count; ++k)
         for (int b : bits)
-            if (!flip_bit(ram, (first + k) % ram.depth, b))
+            if (!flip_bit(ram, (first + k * stride) % ram.depth, b))
                 throw TestFailure("bit " + std::to_string(b) + " is outside RAM " + ram.path);
 }
 
@@ -65,7 +65,8 @@ void clear_irq(Env& env) {
 
 class FreeListCase {
 public:
-    FreeListCase(Env& env, int input, int lost) : env_(env), input_(input), lost_(lost) {
+    FreeListCase(Env& env, int input, int lost, int stride)
+        : env_(env), input_(input), lost_(lost), stride_(stride) {
         const auto found = find_rams({"g_port[" + std::to_string(input) + "].u_ingress_buffer.u_alloc.u_free_list"});
         if (found.size() != 1) throw TestFailure("the free-list RAM of the input is not registered exactly once");
         ram_ = found.front();
@@ -115,21 +116,22 @@ public:
         return (log.address + static_cast<int>(reads)) % ram_->depth;
     }
 
-    // Double-bit errors in the kLost words the allocator reads next, then
-    // cells until it has passed them. The words not yet read are restored.
+    // Double-bit errors in kLost of the words the allocator reads next, every
+    // `stride` words, then cells until it has passed them. The words not yet
+    // read are restored.
     void lose_addresses(const char* name) {
         if (lost_ == 0) return;
         clear_irq(env_);
         const int first = probe(name);
-        flip_words(*ram_, first, lost_, {2, 9});
-        for (int k = 0; k < lost_ + 4; ++k) send(probes_++ % kNumClasses);
+        flip_words(*ram_, first, lost_, {2, 9}, stride_);
+        for (int k = 0; k < lost_ * stride_ + 4; ++k) send(probes_++ % kNumClasses);
         wait_sent();
-        flip_words(*ram_, first, lost_, {2, 9});
+        flip_words(*ram_, first, lost_, {2, 9}, stride_);
         const int next = probe(name);
         const int passed = (next - first + ram_->depth) % ram_->depth;
         std::printf("MEASURE %s: %d free-list words with double-bit errors from word %d, the allocator moved on to word %d\n",
                     name, lost_, first, next);
-        if (passed < lost_) throw TestFailure(std::string(name) + ": the allocator did not read every corrupted word");
+        if (passed < (lost_ - 1) * stride_ + 1) throw TestFailure(std::string(name) + ": the allocator did not read every corrupted word");
 
         const LogEntry bad = take_log(env_, kLogPointerBad, name);
         env_.require(bad.valid && bad.port == input_ && bad.beat == static_cast<int>(kBeatFreeList),
@@ -194,6 +196,7 @@ private:
     Env& env_;
     int input_;
     int lost_;
+    int stride_;
     const RamInstance* ram_ = nullptr;
     std::vector<int> outputs_;
     std::array<int, kNumClasses> sent_{};
@@ -222,7 +225,8 @@ void test_free_list_lossless(Env& env, const TestArgs& args) {
     bring_up(env, ports_except(env, 0));
     env.require((env.read(reg::kConfigStatus) & 1) == 0, "RESERVE_OVERCOMMIT set with reserves of IB_CELLS - IB_SPARE");
 
-    FreeListCase test_case(env, input, static_cast<int>(args.number("lost", kLost)));
+    FreeListCase test_case(env, input, static_cast<int>(args.number("lost", kLost)),
+                           static_cast<int>(args.number("stride", 1)));
     for (int round = 1; round <= rounds; ++round) {
         const std::string name = "free list round " + std::to_string(round);
         if (round > 1) test_case.cycle_port();
