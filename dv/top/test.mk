@@ -108,5 +108,5 @@ $(eval $(call mcq_top_test,perf_tput_uniform_short_qps,top32,+seed=perf_tput_uni
 
 # Lost free-list addresses beside eight full lossless reserves, and their return after a disable
 $(eval $(call mcq_top_test,free_list_lossless,top8,+seed=free_list_lossless_8p))
-$(eval $(call mcq_top_test,free_list_lossless_return,top8,+seed=free_list_lossless_return_8p +rounds=2))
+$(eval $(call mcq_top_test,free_list_lossless_return,top8,+seed=free_list_lossless_return_8p +stride=3 +rounds=2))
 $(eval $(call mcq_top_test,free_list_lossless_spread,top8,+seed=free_list_lossless_spread_8p +stride=3))
