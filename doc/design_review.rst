@@ -224,11 +224,13 @@ that the covering test is not in place yet.
        the reserves may not exceed the buffer less the spare.
      - Unit tests ``csr_regs_p4`` (overcommit flag at and above the limit)
        and ``ingress_buffer_ecc_p8`` (a lost free-list address makes the pool
-       one smaller). Top test ``free_list_lossless`` (eight lossless
-       reserves that add up to the buffer less the spare, eight addresses
-       lost, every credited cell kept) and ``free_list_lossless_return``
-       (the same after a disable and enable, which must return the lost
-       addresses). Returning lost addresses is not built yet.
+       one smaller). Top tests ``free_list_lossless`` and
+       ``free_list_lossless_spread`` (eight lossless reserves that add up to
+       the buffer less the spare, eight addresses lost in a row or spread
+       out, every credited cell kept) and ``free_list_lossless_return`` (the
+       same again after a disable and enable, which must return the lost
+       addresses). Losses in a row and returning lost addresses fail
+       (known issues).
    * - 18
      - Multicast cell M0 {1} waits, then M1 {2..31}, one unicast cell to
        each of outputs 2 to 31 behind M1, then M2 {2..31}. M1 is claimed for
