@@ -1,14 +1,23 @@
 [tasks]
 tied_pdr tied pdr
 free_pdr free pdr
+mcast_pdr mcast pdr
 tied_bmc tied bmc
 free_bmc free bmc
 free_cover free cover
+mcast_bmc mcast bmc
+mcast_cover mcast cover
+free_abc free abc
+mcast_abc mcast abc
 
 [options]
 pdr: mode prove
 bmc: mode bmc
-bmc: depth 22
+free_bmc: depth 19
+tied_bmc: depth 22
+mcast_bmc: depth 22
+abc: mode bmc
+abc: depth 22
 cover: mode cover
 cover: depth 24
 
@@ -16,18 +25,23 @@ cover: depth 24
 pdr: abc pdr
 bmc: smtbmc yices
 cover: smtbmc yices
+abc: abc bmc3
 
 [script]
 tied: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_FORMAL_NO_MCAST -f match.f --top mcq_match_formal
 free: read_slang -D MCQ_NUM_PORTS=4 -f match.f --top mcq_match_formal
+mcast: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_FORMAL_REAL_MCAST -f match_mcast.f --top mcq_match_formal
 prep -top mcq_match_formal
 
 [files]
 match.f
+match_mcast.f
 ../../rtl/pkg/mcq_pkg.sv
 ../../rtl/if/mcq_cfg_if.sv
 ../../rtl/if/mcq_snapshot_if.sv
 ../../rtl/if/mcq_mcast_if.sv
+../../rtl/if/mcq_mcast_head_if.sv
+../../rtl/if/mcq_bp_if.sv
 ../../rtl/if/mcq_issue_if.sv
 ../../rtl/common/mcq_rr_pick.sv
 ../../rtl/sched/mcq_match_arbiter.sv
@@ -37,4 +51,10 @@ match.f
 ../../rtl/sched/mcq_match_state.sv
 ../../rtl/sched/mcq_match_issue.sv
 ../../rtl/sched/mcq_match_engine.sv
+../../rtl/sched/mcq_mcast_sched_filter.sv
+../../rtl/sched/mcq_mcast_sched_grant.sv
+../../rtl/sched/mcq_mcast_sched_head.sv
+../../rtl/sched/mcq_mcast_sched.sv
+../../rtl/sched/mcq_mcast_sched_chk.sv
+../../rtl/sched/mcq_mcast_sched_bind.sv
 mcq_match_formal.sv

@@ -20,6 +20,7 @@ module mcq_match_formal
     input class_t       [  NUM_PORTS-1:0][NUM_PORTS-1:0] req_class,
     input level_t       [  NUM_PORTS-1:0][NUM_PORTS-1:0] req_level,
     input sched_count_t [  NUM_PORTS-1:0][NUM_PORTS-1:0] req_count,
+    input logic         [  NUM_PORTS-1:0][NUM_PORTS-1:0] req_clear,
     input global_cfg_t                                   glb,
     input class_cfg_t   [NUM_CLASSES-1:0]                cls,
     input port_cfg_t    [  NUM_PORTS-1:0]                port,
@@ -33,7 +34,15 @@ module mcq_match_formal
     input port_mask_t                 late_in_busy,
     input port_mask_t                 late_out_claim,
     input port_t      [NUM_PORTS-1:0] late_out_src,
-    input class_t     [NUM_PORTS-1:0] late_out_class
+    input class_t     [NUM_PORTS-1:0] late_out_class,
+
+    // Input buffer side of the real multicast scheduler
+    input class_mask_t [  NUM_PORTS-1:0]                  head_valid,
+    input ib_addr_t    [  NUM_PORTS-1:0][NUM_CLASSES-1:0] head_addr,
+    input port_mask_t  [  NUM_PORTS-1:0][NUM_CLASSES-1:0] head_fanout,
+    input port_mask_t  [  NUM_PORTS-1:0][NUM_CLASSES-1:0] order_block,
+    input port_mask_t  [  NUM_PORTS-1:0][NUM_CLASSES-1:0] order_single,
+    input class_mask_t [  NUM_PORTS-1:0]                  bp
 );
 
   // Snapshot to issue, from the architecture's matching engine budget
@@ -58,6 +67,7 @@ module mcq_match_formal
   assign snapshot.req_class  = req_class;
   assign snapshot.req_level  = req_level;
   assign snapshot.req_count  = req_count;
+  assign snapshot.req_clear  = req_clear;
 
 `ifdef MCQ_FORMAL_NO_MCAST
   assign mcast.early_in_busy   = '0;
@@ -68,6 +78,35 @@ module mcq_match_formal
   assign mcast.late_out_claim  = '0;
   assign mcast.late_out_src    = '0;
   assign mcast.late_out_class  = '0;
+`elsif MCQ_FORMAL_REAL_MCAST
+  mcq_bp_if backpressure[NUM_PORTS] ();
+  mcq_mcast_head_if head[NUM_PORTS] ();
+
+  logic   [NUM_PORTS-1:0] advance_valid;
+  class_t [NUM_PORTS-1:0] advance_class;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    assign backpressure[p].bp      = bp[p];
+    assign head[p].head_valid      = head_valid[p];
+    assign head[p].head_addr       = head_addr[p];
+    assign head[p].head_fanout     = head_fanout[p];
+    assign head[p].order_block     = order_block[p];
+    assign head[p].order_single    = order_single[p];
+    assign advance_valid[p]        = head[p].advance_valid;
+    assign advance_class[p]        = head[p].advance_class;
+  end
+
+  mcq_mcast_sched u_mcast (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .bp        (backpressure),
+      .hold_valid(snapshot.hold_valid),
+      .hold      (snapshot.hold),
+      .hold_class(snapshot.hold_class),
+      .mcast     (mcast),
+      .head      (head)
+  );
 `else
   assign mcast.early_in_busy   = early_in_busy;
   assign mcast.early_out_claim = early_out_claim;
@@ -206,11 +245,68 @@ module mcq_match_formal
     end
   end
 
+`ifdef MCQ_FORMAL_REAL_MCAST
+  // The real scheduler must keep the rules the engine relies on
+  mcast_early_rules :
+  assert property (@(posedge clk) !rst_n || !mcast.early_valid || early_rules);
+
+  mcast_late_rules :
+  assert property (@(posedge clk) !rst_n || !mcast.late_valid || late_rules);
+
+  // Head cells as the input buffer presents them: a head keeps its address
+  // and fanout until it is moved on, and its valid drops in the cycle after
+  // the move. A head is withdrawn without a move only when the buffer clears
+  // an input that is down, which we allow once port_up has been low for two
+  // cycles, so the scheduler's registered port state has seen it.
+  class_mask_t [NUM_PORTS-1:0]                  last_valid;
+  ib_addr_t    [NUM_PORTS-1:0][NUM_CLASSES-1:0] last_addr;
+  port_mask_t  [NUM_PORTS-1:0][NUM_CLASSES-1:0] last_fanout;
+  class_mask_t [NUM_PORTS-1:0]                  last_advance;
+  port_mask_t                                   last_up;
+  port_mask_t                                   last_up_2;
+  logic                                         heads_kept;
+
+  always_ff @(posedge clk) begin
+    last_valid  <= head_valid;
+    last_addr   <= head_addr;
+    last_fanout <= head_fanout;
+    last_up     <= port_up;
+    last_up_2   <= last_up;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        last_advance[i][c] <= rst_n && advance_valid[i] && advance_class[i] == class_t'(c);
+      end
+    end
+  end
+
+  always_comb begin
+    heads_kept = 1'b1;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        if (last_advance[i][c] && head_valid[i][c]) begin
+          heads_kept = 1'b0;
+        end
+        if (last_valid[i][c] && !head_valid[i][c] && !last_advance[i][c] &&
+            (port_up[i] || last_up[i] || last_up_2[i])) begin
+          heads_kept = 1'b0;
+        end
+        if (last_valid[i][c] && head_valid[i][c] &&
+            (head_addr[i][c] != last_addr[i][c] || head_fanout[i][c] != last_fanout[i][c])) begin
+          heads_kept = 1'b0;
+        end
+      end
+    end
+  end
+
+  assume_heads_kept :
+  assume property (@(posedge clk) !started || heads_kept);
+`else
   assume_early_rules :
   assume property (@(posedge clk) !rst_n || !mcast.early_valid || early_rules);
 
   assume_late_rules :
   assume property (@(posedge clk) !rst_n || !mcast.late_valid || late_rules);
+`endif
 
   // The watched pair never changes
   port_t held_in;
@@ -233,6 +329,8 @@ module mcq_match_formal
   logic                  late_seen;
   logic   [   AGE_W-1:0] age;
   logic                  watched_req;
+  logic                  watched_clear;
+  logic                  watched_qps;
   class_t                watched_class;
   logic                  watched_busy;
   class_t                watched_busy_class;
@@ -309,6 +407,8 @@ module mcq_match_formal
   always_ff @(posedge clk) begin
     if (capture) begin
       watched_req   <= req[watch_in][watch_out];
+      watched_clear <= req_clear[watch_in][watch_out];
+      watched_qps   <= glb.starter_qps;
       watched_class <= req_class[watch_in][watch_out];
       watched_busy  <= 1'b0;
       watched_claim <= 1'b0;
@@ -335,6 +435,44 @@ module mcq_match_formal
         watched_claim       <= 1'b1;
         watched_src         <= mcast.late_out_src[held_out];
         watched_claim_class <= mcast.late_out_class[held_out];
+      end
+    end
+  end
+
+  // Whether an older matching could still take the watched pair's cell. A
+  // request that was not clear is masked while an older matching in flight
+  // holds the pair or one of the seven older numbers has issued it. Those
+  // issues all fall from the watched snapshot onward, because numbers advance
+  // every two cycles and a matching issues 14 cycles after its snapshot. The
+  // harness marks the pair touched on any such hold or any unicast issue of
+  // the pair from the snapshot to the watched late fill, which covers every
+  // mask the engine may apply and more, so maximality is asserted over a
+  // subset of the requests open at the load.
+  logic [MAX_INFLIGHT-1:0] older;
+  logic       touched;
+  logic       older_holds_pair;
+  logic       pair_issued;
+
+  always_comb begin
+    older_holds_pair = 1'b0;
+    for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
+      if (older[k] && snapshot.hold[k][held_in][held_out]) begin
+        older_holds_pair = 1'b1;
+      end
+    end
+  end
+
+  assign pair_issued = issue.valid && issue.by_input[held_in].valid &&
+      !issue.by_input[held_in].mcast && issue.by_input[held_in].dest == held_out;
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      older   <= snapshot.hold_valid;
+      touched <= pair_issued;
+    end else if (tracking) begin
+      older <= older & snapshot.hold_valid;
+      if (!late_seen && (older_holds_pair || pair_issued)) begin
+        touched <= 1'b1;
       end
     end
   end
@@ -377,8 +515,8 @@ module mcq_match_formal
                                         out_view.tclass == watched_claim_class))));
 
   issue_maximal :
-  assert property (@(posedge clk) !watched_issue || !watched_req || in_view.valid ||
-                   out_view.valid);
+  assert property (@(posedge clk) !watched_issue || !watched_req ||
+                   (!watched_clear && touched) || in_view.valid || out_view.valid);
 
   issue_after_multicast :
   assert property (@(posedge clk) !watched_issue || (early_seen && late_seen));
@@ -404,5 +542,16 @@ module mcq_match_formal
 
   cover_claim_issued :
   cover property (@(posedge clk) watched_issue && watched_claim && watched_busy);
+
+  // Maximality is reached in both starter modes, and for a request that was
+  // not clear but found no older matching on its pair
+  cover_pair_issued_qps :
+  cover property (@(posedge clk) watched_issue && pair_matched && watched_qps);
+
+  cover_pair_issued_islip :
+  cover property (@(posedge clk) watched_issue && pair_matched && !watched_qps);
+
+  cover_thin_request_issued :
+  cover property (@(posedge clk) watched_issue && pair_matched && !watched_clear && !touched);
 
 endmodule

@@ -1,0 +1,22 @@
+mcq_pkg.sv
+mcq_cfg_if.sv
+mcq_snapshot_if.sv
+mcq_mcast_if.sv
+mcq_mcast_head_if.sv
+mcq_bp_if.sv
+mcq_issue_if.sv
+mcq_rr_pick.sv
+mcq_match_arbiter.sv
+mcq_match_iter.sv
+mcq_match_complete.sv
+mcq_match_store.sv
+mcq_match_state.sv
+mcq_match_issue.sv
+mcq_match_engine.sv
+mcq_mcast_sched_filter.sv
+mcq_mcast_sched_grant.sv
+mcq_mcast_sched_head.sv
+mcq_mcast_sched.sv
+mcq_mcast_sched_chk.sv
+mcq_mcast_sched_bind.sv
+mcq_match_formal.sv
