@@ -14,5 +14,19 @@ bind mcq_ingress_order mcq_ingress_order_chk u_ingress_order_chk (
     .enqueue_inc    (enqueue_inc),
     .dequeue_topup  (dequeue_topup),
     .enqueue_release(enqueue_release),
-    .enqueue_blocked(enqueue_blocked)
+    .enqueue_blocked(enqueue_blocked),
+    .enqueue_valid  (enqueue_valid),
+    .enqueue_mcast  (enqueue_mcast),
+    .enqueue_voq    (enqueue_voq),
+    .enqueue_class  (enqueue_class),
+    .enqueue_fanout (enqueue_fanout),
+    .walk_grant     (walk_grant),
+    .claim_valid    (claim_valid),
+    .claim_class    (claim_class),
+    .claim_outputs  (claim_outputs),
+    .remove_valid   (remove_valid),
+    .remove_class   (remove_class),
+    .remove_outputs (remove_outputs),
+    .order_block    (order_block),
+    .order_single   (order_single)
 );
