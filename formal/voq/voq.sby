@@ -1,10 +1,13 @@
 [tasks]
 pdr
+kind
 bmc
 cover
 
 [options]
 pdr: mode prove
+kind: mode prove
+kind: depth 20
 bmc: mode bmc
 bmc: depth 20
 cover: mode cover
@@ -12,6 +15,7 @@ cover: depth 30
 
 [engines]
 pdr: abc pdr
+kind: smtbmc yices
 bmc: smtbmc yices
 cover: smtbmc yices
 

@@ -1,0 +1,7 @@
+mcq_pkg.sv
+mcq_ingress_buffer_pkg.sv
+mcq_sched_count_if.sv
+mcq_rr_pick.sv
+mcq_fifo.sv
+mcq_ingress_order.sv
+mcq_order_formal.sv

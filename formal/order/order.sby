@@ -1,0 +1,31 @@
+[tasks]
+bmc
+cover
+prove
+
+[options]
+bmc: mode bmc
+bmc: depth 13
+cover: mode cover
+cover: depth 13
+prove: mode prove
+prove: depth 12
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+prove: smtbmc yices
+
+[script]
+read_slang -D MCQ_NUM_PORTS=4 -f order.f --top mcq_order_formal
+prep -top mcq_order_formal
+
+[files]
+order.f
+../../rtl/pkg/mcq_pkg.sv
+../../rtl/ingress/mcq_ingress_buffer_pkg.sv
+../../rtl/if/mcq_sched_count_if.sv
+../../rtl/common/mcq_rr_pick.sv
+../../rtl/common/mcq_fifo.sv
+../../rtl/ingress/mcq_ingress_order.sv
+mcq_order_formal.sv
