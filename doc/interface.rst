@@ -504,6 +504,16 @@ Where requests meet on one resource, the outcome is:
 * A credit returned in the same cycle as a cell is sent in its class is
   counted, so the count moves by zero.
 
+The formal order proof (``make formal-order_bmc``) is bounded at 13 cycles
+and covers only the order mechanism of one input at four ports. It shows
+that a unicast cell is released to the scheduler only after every older
+multicast cell of its input and class that names its output has been
+claimed or removed for that output, and that from two cycles after its
+enqueue until it is dequeued its output is hidden from multicast heads of
+its class once those claims are in. The input buffer's queues, banks and
+multicast heads, the crossbar and the output queue are not part of the
+proof.
+
 The scheduler starts a matching every two cycles and each takes 14 cycles
 from its snapshot to its issue, so up to seven older matchings are in flight
 when a matching's requests are formed. A matching holds a pair while it has

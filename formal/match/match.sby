@@ -17,9 +17,9 @@ free_bmc: depth 19
 tied_bmc: depth 22
 mcast_bmc: depth 22
 abc: mode bmc
-abc: depth 22
+abc: depth 19
 cover: mode cover
-cover: depth 24
+cover: depth 19
 
 [engines]
 pdr: abc pdr

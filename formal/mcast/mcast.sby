@@ -1,0 +1,37 @@
+[tasks]
+bmc
+abc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 20
+abc: mode bmc
+abc: depth 20
+cover: mode cover
+cover: depth 20
+
+[engines]
+bmc: smtbmc yices
+abc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -D MCQ_NUM_PORTS=4 -f mcast.f --top mcq_mcast_formal
+prep -top mcq_mcast_formal
+
+[files]
+mcast.f
+../../rtl/pkg/mcq_pkg.sv
+../../rtl/if/mcq_cfg_if.sv
+../../rtl/if/mcq_mcast_if.sv
+../../rtl/if/mcq_mcast_head_if.sv
+../../rtl/if/mcq_bp_if.sv
+../../rtl/common/mcq_rr_pick.sv
+../../rtl/sched/mcq_mcast_sched_filter.sv
+../../rtl/sched/mcq_mcast_sched_grant.sv
+../../rtl/sched/mcq_mcast_sched_head.sv
+../../rtl/sched/mcq_mcast_sched.sv
+../../rtl/sched/mcq_mcast_sched_chk.sv
+../../rtl/sched/mcq_mcast_sched_bind.sv
+mcq_mcast_formal.sv

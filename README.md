@@ -197,11 +197,15 @@ in `dv/top/README.rst`.
   8,000) have no 32-port figure. Unchecked boundary paths: `rx_credit_valid`
   leaves admission after about 707 ps of logic, and the issue path from the
   engine into the buffers, crossbar and output queues has no report.
-- Formal (`make formal`): matching validity and maximality and the
-  one-cell-VOQ property are proved only to bounded depths (21 and 19 cycles)
-  and were run on the engine before the live holds, whose maximality is
-  defined over the requests still available. The order proof is not written.
-  Unbounded runs did not close.
+- Formal (`make formal`): every proof is bounded. Matching validity and
+  maximality (over the requests no older matching can take, with a free
+  multicast scheduler) reach 19 cycles, which checks only the first two
+  matchings after a reset. The one-cell-VOQ property reaches 20 cycles. The
+  order proof covers only the order mechanism of one input (13 cycles), not
+  the datapath from input buffer to output queue. The real multicast
+  scheduler's own harness is not part of the target because its bounded run
+  is too slow. Unbounded runs and k-induction did not close. Details and run
+  times are in `formal/README.rst`.
 - Mutants: m009 is killed by `csr_short_reset_p4`, m016 and m018 are waived
   with eqy equivalence proofs, and m017 and m019 left the table because they
   do not build. m027 in admission is equivalent but over the two-waiver
