@@ -21,20 +21,20 @@ module mcq_ingress_order_chk
     input logic enqueue_release,
     input logic enqueue_blocked,
 
-    input logic                          enqueue_valid,
-    input logic                          enqueue_mcast,
-    input voq_t                          enqueue_voq,
-    input class_t                        enqueue_class,
-    input port_mask_t                    enqueue_fanout,
-    input logic       [    NUM_VOQ-1:0]  walk_grant,
-    input logic                          claim_valid,
-    input class_t                        claim_class,
-    input port_mask_t                    claim_outputs,
-    input logic                          remove_valid,
-    input class_t                        remove_class,
-    input port_mask_t                    remove_outputs,
-    input port_mask_t [NUM_CLASSES-1:0]  order_block,
-    input port_mask_t [NUM_CLASSES-1:0]  order_single
+    input logic                         enqueue_valid,
+    input logic                         enqueue_mcast,
+    input voq_t                         enqueue_voq,
+    input class_t                       enqueue_class,
+    input port_mask_t                   enqueue_fanout,
+    input logic       [    NUM_VOQ-1:0] walk_grant,
+    input logic                         claim_valid,
+    input class_t                       claim_class,
+    input port_mask_t                   claim_outputs,
+    input logic                         remove_valid,
+    input class_t                       remove_class,
+    input port_mask_t                   remove_outputs,
+    input port_mask_t [NUM_CLASSES-1:0] order_block,
+    input port_mask_t [NUM_CLASSES-1:0] order_single
 );
 
   // A ready VOQ is picked within this many cycles: a round of the walker over
@@ -103,7 +103,6 @@ module mcq_ingress_order_chk
   // cycles after its enqueue to its dequeue its output stays hidden from
   // multicast heads of its class once the claims up to two cycles earlier
   // have reached it, which is when the registered masks can show them.
-
   barrier_t [NUM_VOQ-1:0] named;
   barrier_t [NUM_VOQ-1:0] taken;
   barrier_t [NUM_VOQ-1:0] taken_next;
@@ -137,18 +136,18 @@ module mcq_ingress_order_chk
     end
   end
 
-  logic                          watching;
-  voq_t                          watch_voq;
-  barrier_t                      watch_barrier;
-  len_t                          watch_unreleased;
-  len_t                          watch_ahead;
-  logic                          watch_released;
-  logic                          watch_shown;
-  barrier_t                      watch_taken;
-  logic                          watch_pick;
-  logic                          watch_release;
-  logic                          watch_dequeue;
-  logic                          voq_release;
+  logic     watching;
+  voq_t     watch_voq;
+  barrier_t watch_barrier;
+  len_t     watch_unreleased;
+  len_t     watch_ahead;
+  logic     watch_released;
+  logic     watch_shown;
+  barrier_t watch_taken;
+  logic     watch_pick;
+  logic     watch_release;
+  logic     watch_dequeue;
+  logic     voq_release;
 
   assign watch_pick = !watching && enqueue_valid && !enqueue_mcast;
   assign voq_release = walk_grant[watch_voq] ||
@@ -160,14 +159,14 @@ module mcq_ingress_order_chk
     if (!rst_n) begin
       watching <= 1'b0;
     end else if (watch_pick) begin
-      watching         <= 1'b1;
-      watch_voq        <= enqueue_voq;
-      watch_barrier    <= named[enqueue_voq];
+      watching <= 1'b1;
+      watch_voq <= enqueue_voq;
+      watch_barrier <= named[enqueue_voq];
       watch_unreleased <= voq_len[enqueue_voq] - released[enqueue_voq] -
           len_t'(walk_grant[enqueue_voq]);
-      watch_ahead      <= voq_len[enqueue_voq];
-      watch_released   <= enqueue_release;
-      watch_shown      <= 1'b0;
+      watch_ahead <= voq_len[enqueue_voq];
+      watch_released <= enqueue_release;
+      watch_shown <= 1'b0;
     end else if (watching) begin
       watch_shown <= 1'b1;
       if (voq_release && watch_unreleased != '0) begin
@@ -191,13 +190,16 @@ module mcq_ingress_order_chk
   end
 
   release_after_multicast :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      watch_pick && enqueue_release |-> reached(taken[enqueue_voq], named[enqueue_voq]))
-  else $error("mcq_ingress_order: VOQ %0d released at enqueue ahead of a multicast cell", enqueue_voq);
+  assert property (@(posedge clk) disable iff (!rst_n) watch_pick && enqueue_release |-> reached(
+      taken[enqueue_voq], named[enqueue_voq]
+  ))
+  else
+    $error("mcq_ingress_order: VOQ %0d released at enqueue ahead of a multicast cell", enqueue_voq);
 
   release_after_multicast_walk :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      watch_release |-> reached(taken[watch_voq], watch_barrier))
+  assert property (@(posedge clk) disable iff (!rst_n) watch_release |-> reached(
+      taken[watch_voq], watch_barrier
+  ))
   else $error("mcq_ingress_order: VOQ %0d released ahead of a multicast cell", watch_voq);
 
   dequeue_after_release :
@@ -206,9 +208,9 @@ module mcq_ingress_order_chk
   else $error("mcq_ingress_order: VOQ %0d dequeued a cell before its release", watch_voq);
 
   hidden_until_dequeued :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      watching && watch_shown && reached(watch_taken, watch_barrier) |->
-      order_block[watch_voq[CLASS_W-1:0]][watch_voq[VOQ_W-1:CLASS_W]] ||
+  assert property (@(posedge clk) disable iff (!rst_n) watching && watch_shown && reached(
+      watch_taken, watch_barrier
+  ) |-> order_block[watch_voq[CLASS_W-1:0]][watch_voq[VOQ_W-1:CLASS_W]] ||
       order_single[watch_voq[CLASS_W-1:0]][watch_voq[VOQ_W-1:CLASS_W]])
   else $error("mcq_ingress_order: VOQ %0d shown to multicast with a cell waiting", watch_voq);
 
