@@ -504,7 +504,7 @@ Where requests meet on one resource, the outcome is:
 * A credit returned in the same cycle as a cell is sent in its class is
   counted, so the count moves by zero.
 
-The formal order proof (``make formal-order_bmc``) is bounded at 13 cycles
+The formal order proof (``make formal-order_bmc``) is bounded at 12 cycles
 and covers only the order mechanism of one input at four ports. It shows
 that a unicast cell is released to the scheduler only after every older
 multicast cell of its input and class that names its output has been

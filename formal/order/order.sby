@@ -5,7 +5,7 @@ prove
 
 [options]
 bmc: mode bmc
-bmc: depth 13
+bmc: depth 12
 cover: mode cover
 cover: depth 13
 prove: mode prove

@@ -201,7 +201,7 @@ in `dv/top/README.rst`.
   maximality (over the requests no older matching can take, with a free
   multicast scheduler) reach 19 cycles, which checks only the first two
   matchings after a reset. The one-cell-VOQ property reaches 20 cycles. The
-  order proof covers only the order mechanism of one input (13 cycles), not
+  order proof covers only the order mechanism of one input (12 cycles), not
   the datapath from input buffer to output queue. The real multicast
   scheduler's own harness is not part of the target because its bounded run
   is too slow. Unbounded runs and k-induction did not close. Details and run
