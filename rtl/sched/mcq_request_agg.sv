@@ -24,6 +24,10 @@ module mcq_request_agg
   voq_t [NUM_PORTS-1:0] inc_voq;
   port_t [NUM_PORTS-1:0] inc_dest;
   class_mask_t [NUM_PORTS-1:0] inc_class;
+  port_t [NUM_PORTS-1:0] freeze_dest;
+  class_mask_t [NUM_PORTS-1:0] freeze_class;
+  port_t [NUM_PORTS-1:0] thaw_dest;
+  class_mask_t [NUM_PORTS-1:0] thaw_class;
   logic [NUM_PORTS-1:0] dec_valid;
   port_t [NUM_PORTS-1:0] dec_dest;
   class_mask_t [NUM_PORTS-1:0] dec_class;
@@ -64,6 +68,14 @@ module mcq_request_agg
     assign inc_voq[i]   = count[i].inc_voq;
     assign inc_dest[i]  = inc_voq[i][VOQ_W-1:CLASS_W];
     assign inc_class[i] = inc_valid[i] ? class_mask_t'(1) << inc_voq[i][CLASS_W-1:0] : '0;
+
+    // Quarantine freeze and release
+    assign freeze_dest[i] = count[i].freeze_voq[VOQ_W-1:CLASS_W];
+    assign freeze_class[i] = count[i].freeze_valid ?
+        class_mask_t'(1) << count[i].freeze_voq[CLASS_W-1:0] : '0;
+    assign thaw_dest[i] = count[i].release_voq[VOQ_W-1:CLASS_W];
+    assign thaw_class[i] = count[i].release_valid ?
+        class_mask_t'(1) << count[i].release_voq[CLASS_W-1:0] : '0;
 
     assign issued       = issue.by_input[i];
     assign dec_valid[i] = issue.valid && issued.valid && !issued.mcast;
@@ -126,6 +138,10 @@ module mcq_request_agg
         .inc_class    (inc_class[i]),
         .dec_dest     (dec_dest[i]),
         .dec_class    (dec_class[i]),
+        .freeze_dest  (freeze_dest[i]),
+        .freeze_class (freeze_class[i]),
+        .thaw_dest    (thaw_dest[i]),
+        .thaw_class   (thaw_class[i]),
         .slot_valid   (slot_valid),
         .slot_hold    (row_hold),
         .slot_firm    (row_firm),

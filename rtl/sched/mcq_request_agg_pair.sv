@@ -13,6 +13,8 @@ module mcq_request_agg_pair
 
     input class_mask_t increment,
     input class_mask_t decrement,
+    input class_mask_t freeze,
+    input class_mask_t thaw,
 
     input logic   [MAX_INFLIGHT-1:0] held,
     input logic   [MAX_INFLIGHT-1:0] held_firm,
@@ -40,6 +42,7 @@ module mcq_request_agg_pair
   logic         [NUM_CLASSES-1:0][MAX_INFLIGHT-1:0] firm_in_class;
   hold_count_t  [NUM_CLASSES-1:0]                   hold_count;
   hold_count_t  [NUM_CLASSES-1:0]                   firm_count;
+  class_mask_t                                      frozen;
   class_mask_t                                      available;
   class_mask_t                                      clear;
   class_mask_t                                      qualified;
@@ -56,12 +59,24 @@ module mcq_request_agg_pair
       count <= '0;
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (increment[c] && !decrement[c] && count[c] != sched_count_t'(SCHED_COUNT_MAX)) begin
+        if (thaw[c]) begin
+          count[c] <= '0;
+        end else if (increment[c] && !decrement[c] && count[c] != sched_count_t'(SCHED_COUNT_MAX)) begin
           count[c] <= count[c] + 1'b1;
         end else if (decrement[c] && !increment[c] && count[c] != '0) begin
           count[c] <= count[c] - 1'b1;
         end
       end
+    end
+  end
+
+  // Quarantined VOQs request nothing. Matchings in flight still lower the
+  // count, and the thaw clears what is left of it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frozen <= '0;
+    end else begin
+      frozen <= (frozen | freeze) & ~thaw;
     end
   end
 
@@ -84,7 +99,7 @@ module mcq_request_agg_pair
       available[c] = compare_t'(count[c]) > compare_t'(firm_count[c]);
       clear[c]     = compare_t'(count[c]) > compare_t'(hold_count[c]);
     end
-    qualified = available & open;
+    qualified = available & open & ~frozen;
 
     // outranks[c][c] is set, so a class never blocks itself
     for (int c = 0; c < NUM_CLASSES; c++) begin

@@ -14,6 +14,10 @@ module mcq_request_agg_row
     input class_mask_t inc_class,
     input port_t       dec_dest,
     input class_mask_t dec_class,
+    input port_t       freeze_dest,
+    input class_mask_t freeze_class,
+    input port_t       thaw_dest,
+    input class_mask_t thaw_class,
 
     input logic   [MAX_INFLIGHT-1:0]                slot_valid,
     input logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] slot_hold,
@@ -57,12 +61,16 @@ module mcq_request_agg_row
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_pair
     class_mask_t                    increment;
     class_mask_t                    decrement;
+    class_mask_t                    freeze;
+    class_mask_t                    thaw;
     logic        [MAX_INFLIGHT-1:0] held;
     logic        [MAX_INFLIGHT-1:0] held_firm;
     class_t      [MAX_INFLIGHT-1:0] held_class;
 
     assign increment = (inc_dest == port_t'(j)) ? inc_class : '0;
     assign decrement = (dec_dest == port_t'(j)) ? dec_class : '0;
+    assign freeze    = (freeze_dest == port_t'(j)) ? freeze_class : '0;
+    assign thaw      = (thaw_dest == port_t'(j)) ? thaw_class : '0;
 
     for (genvar k = 0; k < MAX_INFLIGHT; k++) begin : g_slot
       assign held[k]       = slot_valid[k] && slot_hold[k][j];
@@ -76,6 +84,8 @@ module mcq_request_agg_row
         .load      (load),
         .increment (increment),
         .decrement (decrement),
+        .freeze    (freeze),
+        .thaw      (thaw),
         .held      (held),
         .held_firm (held_firm),
         .held_class(held_class),

@@ -45,6 +45,10 @@ module tb_request_agg;
   for (genvar p = 0; p < N; p++) begin : g_link
     assign count_link[p].inc_valid = drv_inc_valid[p];
     assign count_link[p].inc_voq   = drv_inc_voq[p];
+    assign count_link[p].freeze_valid = 1'b0;
+    assign count_link[p].freeze_voq = '0;
+    assign count_link[p].release_valid = 1'b0;
+    assign count_link[p].release_voq = '0;
     assign bp_link[p].bp           = drv_bp[p];
   end
 
