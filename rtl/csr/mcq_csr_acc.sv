@@ -53,14 +53,15 @@ module mcq_csr_acc
 
   function automatic logic class_event(
       int unsigned kind, class_t tclass, logic rx_cell, class_t rx_class, logic congestion_drop,
-      logic quarantine_drop, class_t drop_class, logic nodest_drop, class_t nodest_class,
+      class_t drop_class, logic quarantine_drop, class_t quarantine_class, logic nodest_drop,
+      class_t nodest_class,
       logic oq_poison_drop, class_t oq_poison_class, logic tx_cell, class_t tx_class);
     case (kind)
       RX_CELLS: return rx_cell && rx_class == tclass;
       TX_CELLS: return tx_cell && tx_class == tclass;
       CONGESTION_DROPS: return congestion_drop && drop_class == tclass;
       NODEST_DROPS: return nodest_drop && nodest_class == tclass;
-      QUARANTINE_DROPS: return quarantine_drop && drop_class == tclass;
+      QUARANTINE_DROPS: return quarantine_drop && quarantine_class == tclass;
       OQ_POISON_DROPS: return oq_poison_drop && oq_poison_class == tclass;
       default: return 1'b0;
     endcase
@@ -70,9 +71,12 @@ module mcq_csr_acc
   logic [EGRESS_POISON_DROPS:0]                port_hit;
   logic                                        unused_uncorrectable;
 
-  // Uncorrectable errors only raise an interrupt and fill the error logs
+  // Uncorrectable errors only raise an interrupt and fill the error logs.
+  // Quarantine drops are counted from the input buffer, and the admission
+  // flag for them is never set.
   assign unused_uncorrectable = buffer.ecc_uncorrected || buffer.ptr_uncorrected ||
-      oq.ecc_uncorrected || (|buffer.ecc_where) || (|buffer.ptr_where) || (|oq.ecc_where);
+      oq.ecc_uncorrected || (|buffer.ecc_where) || (|buffer.ptr_where) || (|oq.ecc_where) ||
+      admission.quarantine_drop;
 
   // Per class
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
@@ -111,8 +115,9 @@ module mcq_csr_acc
             admission.rx_cell,
             admission.rx_class,
             admission.congestion_drop,
-            admission.quarantine_drop,
             admission.drop_class,
+            buffer.quarantine_drop,
+            buffer.quarantine_class,
             ingress.nodest_drop,
             ingress.nodest_class,
             oq.poison_drop,

@@ -258,6 +258,8 @@ package mcq_pkg;
     ecc_where_t ptr_where;
     logic       flush_drop;
     class_t     flush_class;
+    logic       quarantine_drop;
+    class_t     quarantine_class;
   } buffer_events_t;
 
   typedef struct packed {
