@@ -8,6 +8,7 @@ rtl/ingress/mcq_admission_chk.sv
 rtl/ingress/mcq_ingress_buffer_chk.sv
 rtl/ingress/mcq_ingress_buffer_mcast_chk.sv
 rtl/ingress/mcq_ingress_order_chk.sv
+rtl/ingress/mcq_ingress_reclaim_chk.sv
 rtl/ingress/mcq_ingress_port_chk.sv
 rtl/sched/mcq_match_engine_chk.sv
 rtl/sched/mcq_mcast_sched_chk.sv
@@ -29,6 +30,7 @@ rtl/ingress/mcq_admission_bind.sv
 rtl/ingress/mcq_ingress_buffer_bind.sv
 rtl/ingress/mcq_ingress_buffer_mcast_bind.sv
 rtl/ingress/mcq_ingress_order_bind.sv
+rtl/ingress/mcq_ingress_reclaim_bind.sv
 rtl/ingress/mcq_ingress_port_bind.sv
 rtl/sched/mcq_match_engine_bind.sv
 rtl/sched/mcq_mcast_sched_bind.sv

@@ -2,8 +2,8 @@
 // cell in bank b, and in each cycle the two planes' read-outs use two banks of
 // the phase's parity while the write path uses a bank of the other parity.
 // The write path, the allocator, the queue descriptors, the multicast heads,
-// the order between unicast and multicast, and the read-out are separate
-// modules joined here.
+// the order between unicast and multicast, the read-out and the quarantine
+// of queues with a broken link are separate modules joined here.
 module mcq_ingress_buffer
   import mcq_pkg::*;
   import mcq_ingress_buffer_pkg::*;
@@ -97,6 +97,34 @@ module mcq_ingress_buffer
   logic                                            mcast_issue;
   ref_index_t                                      issue_entry;
 
+  // Quarantine and reclaim
+  logic                                            commit_keep;
+  logic                                            commit_drop;
+  logic         [ IB_COUNT_W-1:0]                  used_limit;
+  voq_t                                            walk_link_voq;
+  class_t                                          pop_link_class;
+  queue_t                                          link_error_queue;
+  logic         [ NUM_QUEUES-1:0]                  quarantined;
+  logic                                            freeze_valid;
+  queue_t                                          freeze_queue;
+  logic                                            release_valid;
+  queue_t                                          release_queue;
+  logic                                            release_voq;
+  logic                                            release_mcast;
+  logic                                            deq_empty;
+  logic                                            tag_port_free;
+  logic                                            walk_tag_read;
+  logic                                            walk_tag_clear;
+  ib_addr_t                                        walk_tag_addr;
+  owner_tag_t                                      walk_tag;
+  logic                                            attr_port_free;
+  logic                                            walk_attr_read;
+  ib_addr_t                                        walk_attr_addr;
+  logic                                            reclaim_free_valid;
+  ib_addr_t                                        reclaim_free_addr;
+  class_t                                          reclaim_free_class;
+  cell_attr_t                                      reclaim_free_attr;
+
   // Errors
   logic                                            free_list_corrected;
   logic                                            free_list_uncorrected;
@@ -145,6 +173,7 @@ module mcq_ingress_buffer
       .alloc_addr     (alloc_addr),
       .alloc_take     (alloc_take),
       .first_use      (first_use),
+      .used_limit     (used_limit),
       .recycle_valid  (recycle_valid),
       .recycle_addr   (recycle_addr),
       .free_valid     (free_valid),
@@ -160,7 +189,7 @@ module mcq_ingress_buffer
       .port_id              (port_id),
       .rst_n                (rst_n),
       .issue                (issue),
-      .commit_valid         (commit_valid),
+      .commit_valid         (commit_keep),
       .commit               (commit),
       .tag_clear_valid      (first_use),
       .tag_clear_addr       (alloc_addr),
@@ -197,7 +226,22 @@ module mcq_ingress_buffer
       .deq_attr             (deq_attr),
       .ptr_corrected        (link_corrected),
       .ptr_uncorrected      (link_uncorrected),
-      .ptr_where            (link_where)
+      .ptr_where            (link_where),
+      .walk_link_voq        (walk_link_voq),
+      .pop_link_class       (pop_link_class),
+      .ptr_uncorrected_queue(link_error_queue),
+      .quarantined          (quarantined),
+      .deq_empty            (deq_empty),
+      .release_valid        (release_valid),
+      .release_queue        (release_queue),
+      .tag_port_free        (tag_port_free),
+      .walk_tag_read        (walk_tag_read),
+      .walk_tag_clear       (walk_tag_clear),
+      .walk_tag_addr        (walk_tag_addr),
+      .walk_tag             (walk_tag),
+      .attr_port_free       (attr_port_free),
+      .walk_attr_read       (walk_attr_read),
+      .walk_attr_addr       (walk_attr_addr)
   );
 
   mcq_ingress_order u_order (
@@ -210,7 +254,7 @@ module mcq_ingress_buffer
       .enqueue_fanout (order_enqueue.fanout),
       .enqueue_addr   (order_enqueue.addr),
       .enqueue_barrier(order_barrier),
-      .commit_valid   (commit_valid),
+      .commit_valid   (commit_keep),
       .dequeue_valid  (order_dequeue_valid),
       .dequeue_voq    (order_dequeue_voq),
       .voq_len        (voq_len),
@@ -218,6 +262,7 @@ module mcq_ingress_buffer
       .walk_read_valid(walk_read_valid),
       .walk_read_addr (walk_read_addr),
       .walk_link_used (walk_link_used),
+      .walk_link_voq  (walk_link_voq),
       .link_next      (link_next),
       .link_fields    (link_fields),
       .claim_valid    (mcast_head.claim_valid),
@@ -228,6 +273,9 @@ module mcq_ingress_buffer
       .remove_outputs (mcast_head.remove_outputs),
       .order_block    (mcast_head.order_block),
       .order_single   (mcast_head.order_single),
+      .frozen         (quarantined[NUM_VOQ-1:0]),
+      .sync_valid     (release_mcast),
+      .sync_class     (release_queue[CLASS_W-1:0]),
       .count          (count)
   );
 
@@ -261,11 +309,16 @@ module mcq_ingress_buffer
       .issue_entry    (issue_entry),
       .done_valid     (done_valid),
       .done_entry     (done_entry),
-      .free_busy      (unicast_free_valid),
+      .free_busy      (unicast_free_valid || reclaim_free_valid),
       .free_valid     (mcast_free_valid),
       .free_addr      (mcast_free_addr),
       .free_class     (mcast_free_class),
-      .free_attr      (mcast_free_attr)
+      .free_attr      (mcast_free_attr),
+      .pop_link_class (pop_link_class),
+      .pop_link_bad   (link_uncorrected),
+      .frozen         (quarantined[NUM_QUEUES-1:NUM_VOQ]),
+      .release_valid  (release_mcast),
+      .release_class  (release_queue[CLASS_W-1:0])
   );
 
   mcq_ingress_buffer_read u_read (
@@ -278,6 +331,7 @@ module mcq_ingress_buffer
       .deq_mcast      (deq_mcast),
       .deq_entry      (deq_entry),
       .deq_attr       (deq_attr),
+      .deq_empty      (deq_empty),
       .read_en        (read_en),
       .read_addr      (read_addr),
       .read_data      (read_data),
@@ -293,10 +347,67 @@ module mcq_ingress_buffer
       .ecc_where      (ecc_where)
   );
 
-  assign free_valid          = unicast_free_valid || mcast_free_valid;
-  assign free_addr           = unicast_free_valid ? unicast_free_addr : mcast_free_addr;
-  assign free_class          = unicast_free_valid ? unicast_free_class : mcast_free_class;
-  assign free_attr           = unicast_free_valid ? unicast_free_attr : mcast_free_attr;
+  // Quarantine. A cell that commits for a frozen queue is freed instead of
+  // linked, and counted with the reclaimed buffers.
+  assign commit_keep = commit_valid && !quarantined[commit.queue_index];
+  assign commit_drop = commit_valid && quarantined[commit.queue_index];
+  assign release_voq = release_valid && (32'(release_queue) < NUM_VOQ);
+  assign release_mcast = release_valid && (32'(release_queue) >= NUM_VOQ);
+
+  mcq_ingress_reclaim u_reclaim (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .error_valid   (link_uncorrected),
+      .error_queue   (link_error_queue),
+      .quarantined   (quarantined),
+      .freeze_valid  (freeze_valid),
+      .freeze_queue  (freeze_queue),
+      .release_valid (release_valid),
+      .release_queue (release_queue),
+      .drop_valid    (commit_drop),
+      .drop_addr     (commit.addr),
+      .drop_class    (commit.tclass),
+      .drop_attr     (commit.attr),
+      .used_limit    (used_limit),
+      .tag_port_free (tag_port_free),
+      .tag_read      (walk_tag_read),
+      .tag_clear     (walk_tag_clear),
+      .tag_addr      (walk_tag_addr),
+      .tag_data      (walk_tag),
+      .attr_port_free(attr_port_free),
+      .attr_read     (walk_attr_read),
+      .attr_addr     (walk_attr_addr),
+      .attr_data     (deq_attr),
+      .free_busy     (unicast_free_valid),
+      .free_valid    (reclaim_free_valid),
+      .free_addr     (reclaim_free_addr),
+      .free_class    (reclaim_free_class),
+      .free_attr     (reclaim_free_attr)
+  );
+
+  assign count.freeze_valid  = freeze_valid && (32'(freeze_queue) < NUM_VOQ);
+  assign count.freeze_voq    = freeze_queue[VOQ_W-1:0];
+  assign count.release_valid = release_voq;
+  assign count.release_voq   = release_queue[VOQ_W-1:0];
+
+  // Frees: unicast read-outs, then quarantine drops, then multicast cells
+  always_comb begin
+    free_valid = 1'b1;
+    if (unicast_free_valid) begin
+      free_addr  = unicast_free_addr;
+      free_class = unicast_free_class;
+      free_attr  = unicast_free_attr;
+    end else if (reclaim_free_valid) begin
+      free_addr  = reclaim_free_addr;
+      free_class = reclaim_free_class;
+      free_attr  = reclaim_free_attr;
+    end else begin
+      free_valid = mcast_free_valid;
+      free_addr  = mcast_free_addr;
+      free_class = mcast_free_class;
+      free_attr  = mcast_free_attr;
+    end
+  end
 
   assign admit.free_valid    = free_valid;
   assign admit.free_class    = free_class;
@@ -379,6 +490,8 @@ module mcq_ingress_buffer
       events.buffer.ptr_uncorrected <= ptr_uncorrected_pending != '0;
       events.buffer.ecc_where       <= (ecc_corrected || ecc_uncorrected) ? ecc_where : '0;
       events.buffer.ptr_where       <= ptr_where;
+      events.buffer.quarantine_drop <= reclaim_free_valid;
+      events.buffer.quarantine_class <= reclaim_free_class;
     end
   end
 

@@ -16,6 +16,9 @@ module mcq_ingress_buffer_alloc
     input  logic     alloc_take,
     output logic     first_use,
 
+    // Addresses handed out since reset, all below this count
+    output logic [IB_COUNT_W-1:0] used_limit,
+
     // Returns
     input logic     recycle_valid,
     input ib_addr_t recycle_addr,
@@ -81,6 +84,7 @@ module mcq_ingress_buffer_alloc
   assign bump_take = alloc_take && recycle_empty && bump_ready;
   assign prefetch_pop = alloc_take && recycle_empty && !bump_ready;
   assign first_use = bump_take;
+  assign used_limit = bump;
 
   // Recycled addresses
   mcq_fifo #(

@@ -59,7 +59,15 @@ module mcq_ingress_buffer_mcast
     output logic       free_valid,
     output ib_addr_t   free_addr,
     output class_t     free_class,
-    output cell_attr_t free_attr
+    output cell_attr_t free_attr,
+
+    // Quarantine: a pop whose link is uncorrectable loads no head, a frozen
+    // class shows none, and a released class restarts empty
+    output class_t      pop_link_class,
+    input  logic        pop_link_bad,
+    input  class_mask_t frozen,
+    input  logic        release_valid,
+    input  class_t      release_class
 );
 
   // A head is shown from the third cycle after its predecessor left, which
@@ -136,6 +144,9 @@ module mcq_ingress_buffer_mcast
         mcast_len[c] <= mcast_len[c]
             + len_t'(enqueue_mcast && (enqueue.tclass == class_t'(c)))
             - len_t'(advance_valid && (advance_class == class_t'(c)));
+        if (release_valid && (release_class == class_t'(c))) begin
+          mcast_len[c] <= '0;
+        end
       end
     end
   end
@@ -180,7 +191,8 @@ module mcq_ingress_buffer_mcast
     pop_load_class <= pop_class;
   end
 
-  assign pop_link_used = pop_load;
+  assign pop_link_used  = pop_load;
+  assign pop_link_class = pop_load_class;
 
   // Head state
   always_ff @(posedge clk) begin
@@ -202,8 +214,12 @@ module mcq_ingress_buffer_mcast
           pop_pending[c] <= 1'b0;
         end
         if ((enqueue_load && (enqueue.tclass == class_t'(c)))
-            || (pop_load && (pop_load_class == class_t'(c)))) begin
+            || (pop_load && !pop_link_bad && (pop_load_class == class_t'(c)))) begin
           loaded[c] <= 1'b1;
+        end
+        if (release_valid && (release_class == class_t'(c))) begin
+          loaded[c]      <= 1'b0;
+          pop_pending[c] <= 1'b0;
         end
       end
     end
@@ -225,7 +241,7 @@ module mcq_ingress_buffer_mcast
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      head_valid[c] = loaded[c] && (holdoff[c] == '0);
+      head_valid[c] = loaded[c] && (holdoff[c] == '0) && !frozen[c];
     end
   end
 

@@ -68,7 +68,26 @@ module mcq_ingress_buffer_queue
     // Link pointer errors
     output logic ptr_corrected,
     output logic ptr_uncorrected,
-    output ecc_where_t ptr_where
+    output ecc_where_t ptr_where,
+
+    // Quarantine: the queue of an uncorrectable link, frozen queues whose
+    // matches read out empty, lengths cleared on release, and the owner tag
+    // and attribute cycles the reclaim walk may take
+    input  voq_t                        walk_link_voq,
+    input  class_t                      pop_link_class,
+    output queue_t                      ptr_uncorrected_queue,
+    input  logic       [NUM_QUEUES-1:0] quarantined,
+    output logic                        deq_empty,
+    input  logic                        release_valid,
+    input  queue_t                      release_queue,
+    output logic                        tag_port_free,
+    input  logic                        walk_tag_read,
+    input  logic                        walk_tag_clear,
+    input  ib_addr_t                    walk_tag_addr,
+    output owner_tag_t                  walk_tag,
+    output logic                        attr_port_free,
+    input  logic                        walk_attr_read,
+    input  ib_addr_t                    walk_attr_addr
 );
 
   localparam int unsigned TAG_CLEAR_DEPTH = 2;
@@ -94,6 +113,9 @@ module mcq_ingress_buffer_queue
   voq_t                                   s2_voq;
   class_t                                 s2_class;
   logic                                   s2_keep;
+  logic                                   s2_dead;
+  logic                                   s2_live;
+  logic                                   s2_link;
   ib_addr_t                               s2_head;
   logic                                   s3_valid;
   voq_t                                   s3_voq;
@@ -161,10 +183,7 @@ module mcq_ingress_buffer_queue
   ib_addr_t                               tag_addr;
   owner_tag_t                             tag_data;
 
-  // Owner tag reads belong to the quarantine walk, which is not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   owner_tag_t                             tag_read;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Both clear FIFOs are kept from overflow, and their checkers flag a push
   // while full
@@ -208,16 +227,24 @@ module mcq_ingress_buffer_queue
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       voq_len <= '0;
-    end else if (e0_valid && !e0.mcast) begin
-      voq_len[update_voq] <= update_len + 1'b1;
-    end else if (s1_valid) begin
-      voq_len[update_voq] <= update_len - 1'b1;
+    end else begin
+      if (e0_valid && !e0.mcast) begin
+        voq_len[update_voq] <= update_len + 1'b1;
+      end else if (s1_valid) begin
+        voq_len[update_voq] <= update_len - 1'b1;
+      end
+      if (release_valid && (32'(release_queue) < NUM_VOQ)) begin
+        voq_len[release_queue[VOQ_W-1:0]] <= '0;
+      end
     end
   end
 
+  // A quarantined queue reads as empty to admission
   always_comb begin
     lookup_len = '0;
-    if (32'(lookup_queue) < NUM_VOQ) begin
+    if (quarantined[lookup_queue]) begin
+      lookup_len = '0;
+    end else if (32'(lookup_queue) < NUM_VOQ) begin
       lookup_len = voq_len[lookup_queue[VOQ_W-1:0]];
     end else if (32'(lookup_queue) < NUM_QUEUES) begin
       lookup_len = mcast_len[lookup_queue[CLASS_W-1:0]];
@@ -259,6 +286,13 @@ module mcq_ingress_buffer_queue
   // read. One input has one issue per matching, so s2 and m2 never meet.
   assign s2_head   = head_forward ? head_forward_addr : head_data;
 
+  // A dequeue of a frozen VOQ still starts its read-out, which goes out empty
+  // and poisoned, and touches neither the links nor the tags
+  assign s2_dead   = quarantined[queue_t'(s2_voq)];
+  assign s2_live   = s2_valid && !s2_dead;
+  assign s2_link   = s2_live && s2_keep;
+  assign deq_empty = s2_valid && s2_dead;
+
   assign deq_valid = s2_valid || m2_valid;
   assign deq_plane = m2_valid ? m2_plane : s2_plane;
   assign deq_addr  = m2_valid ? m2_addr : s2_head;
@@ -270,7 +304,7 @@ module mcq_ingress_buffer_queue
     if (!rst_n) begin
       s3_valid <= 1'b0;
     end else begin
-      s3_valid <= s2_valid && s2_keep;
+      s3_valid <= s2_link;
     end
   end
 
@@ -390,10 +424,9 @@ module mcq_ingress_buffer_queue
   // Link reads: the dequeue on its fixed cycle, then the walker, which only
   // picks a VOQ when the next cycle is free of dequeue reads, then the head
   // pops. A read of the word written in the same cycle takes the written word.
-  assign pop_grant = pop_request && !(s2_valid && s2_keep) && !walk_read_valid;
-  assign link_want = (s2_valid && s2_keep) || walk_read_valid || pop_grant;
-  assign link_read_addr = (s2_valid && s2_keep) ? s2_head : walk_read_valid ? walk_read_addr
-      : pop_addr;
+  assign pop_grant = pop_request && !s2_link && !walk_read_valid;
+  assign link_want = s2_link || walk_read_valid || pop_grant;
+  assign link_read_addr = s2_link ? s2_head : walk_read_valid ? walk_read_addr : pop_addr;
   assign link_bypass = link_write && (tail_data == link_read_addr);
   assign link_read_en = link_want && !link_bypass;
 
@@ -432,8 +465,13 @@ module mcq_ingress_buffer_queue
   assign link_used       = s3_valid || walk_link_used || pop_link_used;
   assign ptr_corrected   = link_used && link_single;
   assign ptr_uncorrected = link_used && link_double;
+  assign ptr_uncorrected_queue = s3_valid ? queue_t'(s3_voq) : walk_link_used ?
+      queue_t'(walk_link_voq) : queue_t'(NUM_VOQ) + queue_t'(pop_link_class);
 
-  // Admission fields of each buffer, read back at a unicast dequeue
+  // Admission fields of each buffer, read back at a unicast dequeue and by
+  // the reclaim walk in other cycles
+  assign attr_port_free = !s2_valid;
+
   mcq_ram_1r1w #(
       .WIDTH($bits(cell_attr_t)),
       .DEPTH(IB_CELLS)
@@ -442,8 +480,8 @@ module mcq_ingress_buffer_queue
       .wr_en  (e1_valid && rst_n),
       .wr_addr(e1_addr),
       .wr_data(e1_attr),
-      .rd_en  (s2_valid && rst_n),
-      .rd_addr(s2_head),
+      .rd_en  ((s2_valid || walk_attr_read) && rst_n),
+      .rd_addr(s2_valid ? s2_head : walk_attr_addr),
       .rd_data(deq_attr)
   );
 
@@ -486,11 +524,15 @@ module mcq_ingress_buffer_queue
       .count    (mcast_clear_count)
   );
 
-  assign tag_clear_now = !tag_clear_empty && !e1_valid && !s2_valid;
-  assign mcast_clear_now = !mcast_clear_empty && tag_clear_empty && !e1_valid && !s2_valid;
-  assign tag_write = e1_valid || s2_valid || tag_clear_now || mcast_clear_now;
-  assign tag_addr = e1_valid ? e1_addr : s2_valid ? s2_head : tag_clear_now ? tag_clear_head
-      : mcast_clear_head;
+  // The reclaim walk reads and clears tags only in cycles left free by every
+  // other tag access, and never while a clear is pending, so the tag it reads
+  // is current
+  assign tag_clear_now = !tag_clear_empty && !e1_valid && !s2_live;
+  assign mcast_clear_now = !mcast_clear_empty && tag_clear_empty && !e1_valid && !s2_live;
+  assign tag_port_free = !e1_valid && !s2_live && tag_clear_empty && mcast_clear_empty;
+  assign tag_write = e1_valid || s2_live || tag_clear_now || mcast_clear_now || walk_tag_clear;
+  assign tag_addr = e1_valid ? e1_addr : s2_live ? s2_head : tag_clear_now ? tag_clear_head
+      : mcast_clear_now ? mcast_clear_head : walk_tag_addr;
   assign tag_data.valid = e1_valid;
   assign tag_data.queue_index = e1_valid ? e1_queue : queue_t'(s2_voq);
 
@@ -499,11 +541,13 @@ module mcq_ingress_buffer_queue
       .DEPTH(IB_CELLS)
   ) u_owner_tag (
       .clk  (clk),
-      .en   (tag_write && rst_n),
+      .en   ((tag_write || walk_tag_read) && rst_n),
       .we   (tag_write && rst_n),
       .addr (tag_addr),
       .wdata(tag_data),
       .rdata(tag_read)
   );
+
+  assign walk_tag = tag_read;
 
 endmodule

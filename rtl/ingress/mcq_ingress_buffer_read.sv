@@ -18,6 +18,8 @@ module mcq_ingress_buffer_read
     input logic       deq_mcast,
     input ref_index_t deq_entry,
     input cell_attr_t deq_attr,
+    // Read-out of a match for a quarantined queue: no cell, sent poisoned
+    input logic       deq_empty,
 
     // Bank reads
     output logic     [BEATS-1:0]                  read_en,
@@ -58,6 +60,7 @@ module mcq_ingress_buffer_read
   ref_index_t [PLANES-1:0]                  cell_entry;
   cell_attr_t [PLANES-1:0]                  cell_attr;
   logic       [PLANES-1:0]                  attr_load;
+  logic       [PLANES-1:0]                  cell_empty;
 
   // Correction
   logic       [PLANES-1:0]                  data_valid;
@@ -125,6 +128,7 @@ module mcq_ingress_buffer_read
         cell_class[p] <= deq_class;
         cell_mcast[p] <= deq_mcast;
         cell_entry[p] <= deq_entry;
+        cell_empty[p] <= deq_empty;
       end
       if (attr_load[p]) begin
         cell_attr[p] <= deq_attr;
@@ -165,7 +169,7 @@ module mcq_ingress_buffer_read
           seen_single[p] <= (data_beat[p] != '0 && seen_single[p]) || (lane_single[p] != '0);
           seen_double[p] <= (data_beat[p] != '0 && seen_double[p]) || (lane_double[p] != '0);
         end
-        if (cell_done[p]) begin
+        if (cell_done[p] && !cell_empty[p]) begin
           ecc_corrected   <= seen_single[p] || (lane_single[p] != '0);
           ecc_uncorrected <= seen_double[p] || (lane_double[p] != '0);
         end
@@ -267,7 +271,7 @@ module mcq_ingress_buffer_read
       out_beat[p].eop    <= data_beat[p] == LAST_BEAT;
       out_beat[p].tclass <= cell_class[p];
       out_beat[p].mcast  <= cell_mcast[p];
-      out_beat[p].poison <= lane_double[p] != '0;
+      out_beat[p].poison <= (lane_double[p] != '0) || cell_empty[p];
       out_beat[p].data   <= data_fixed[p];
     end
   end
@@ -280,7 +284,8 @@ module mcq_ingress_buffer_read
   end
 
   // Free once bank 3 has been read. The planes finish on different phases.
-  assign free_valid = (cell_done[0] && !cell_mcast[0]) || (cell_done[1] && !cell_mcast[1]);
+  assign free_valid = (cell_done[0] && !cell_mcast[0] && !cell_empty[0])
+      || (cell_done[1] && !cell_mcast[1] && !cell_empty[1]);
   assign free_addr  = cell_done[0] ? cell_addr[0] : cell_addr[1];
   assign free_class = cell_done[0] ? cell_class[0] : cell_class[1];
   assign free_attr  = cell_done[0] ? cell_attr[0] : cell_attr[1];

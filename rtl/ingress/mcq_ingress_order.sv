@@ -44,6 +44,7 @@ module mcq_ingress_order
     output logic         walk_read_valid,
     output ib_addr_t     walk_read_addr,
     output logic         walk_link_used,
+    output voq_t         walk_link_voq,
     input  ib_addr_t     link_next,
     // Only the barrier part of the link fields is read here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -60,6 +61,12 @@ module mcq_ingress_order
 
     output port_mask_t [NUM_CLASSES-1:0] order_block,
     output port_mask_t [NUM_CLASSES-1:0] order_single,
+
+    // Quarantined VOQs hold no released cell and no frontier. The reclaim of
+    // a multicast queue ends by counting every lost cell as claimed.
+    input logic   [NUM_VOQ-1:0] frozen,
+    input logic                 sync_valid,
+    input class_t               sync_class,
 
     mcq_sched_count_if.buffer count
 );
@@ -190,6 +197,7 @@ module mcq_ingress_order
   assign walk_read_valid = q_valid;
   assign walk_read_addr  = front_addr[q_voq];
   assign walk_link_used  = d_valid;
+  assign walk_link_voq   = d_voq;
   assign q_unreleased    = voq_len[q_voq] - released[q_voq];
   assign q_last          = q_unreleased == '0;
 
@@ -225,7 +233,11 @@ module mcq_ingress_order
         remove_hit = remove_valid && (remove_class == v_class) && remove_outputs[v_output];
 
         enqueued[v] <= enqueued[v] + barrier_t'(mcast_hit);
-        claimed[v] <= claimed[v] + barrier_t'(claim_hit) + barrier_t'(remove_hit);
+        if (sync_valid && (sync_class == v_class)) begin
+          claimed[v] <= enqueued[v];
+        end else begin
+          claimed[v] <= claimed[v] + barrier_t'(claim_hit) + barrier_t'(remove_hit);
+        end
         released[v] <= released[v] + len_t'(enqueue_hit && enqueue_release)
             + len_t'(walk_grant[v]) - len_t'(dequeue_hit);
 
@@ -239,6 +251,13 @@ module mcq_ingress_order
           moving[v] <= 1'b1;
         end else if (last_hit || move_hit) begin
           moving[v] <= 1'b0;
+        end
+
+        // Quarantine
+        if (frozen[v]) begin
+          released[v] <= '0;
+          blocked[v]  <= 1'b0;
+          moving[v]   <= 1'b0;
         end
       end
     end

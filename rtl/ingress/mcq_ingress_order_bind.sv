@@ -14,5 +14,6 @@ bind mcq_ingress_order mcq_ingress_order_chk u_ingress_order_chk (
     .enqueue_inc    (enqueue_inc),
     .dequeue_topup  (dequeue_topup),
     .enqueue_release(enqueue_release),
-    .enqueue_blocked(enqueue_blocked)
+    .enqueue_blocked(enqueue_blocked),
+    .frozen         (frozen)
 );

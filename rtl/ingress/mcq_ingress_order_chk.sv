@@ -19,7 +19,9 @@ module mcq_ingress_order_chk
     input logic enqueue_inc,
     input logic dequeue_topup,
     input logic enqueue_release,
-    input logic enqueue_blocked
+    input logic enqueue_blocked,
+    // A quarantined VOQ keeps its length until the reclaim clears it
+    input logic [NUM_VOQ-1:0] frozen
 );
 
   // A ready VOQ is picked within this many cycles: a round of the walker over
@@ -37,16 +39,16 @@ module mcq_ingress_order_chk
       $error("mcq_ingress_order: VOQ %0d has %0d claims for %0d cells", v, claimed[v], enqueued[v]);
 
     released_in_queue :
-    assert property (@(posedge clk) disable iff (!rst_n) released[v] <= voq_len[v])
+    assert property (@(posedge clk) disable iff (!rst_n || frozen[v]) released[v] <= voq_len[v])
     else $error("mcq_ingress_order: VOQ %0d released %0d of %0d cells", v, released[v], voq_len[v]);
 
     // An unblocked VOQ has every cell released, a blocked one has its frontier
     unblocked_all_released :
-    assert property (@(posedge clk) disable iff (!rst_n) !blocked[v] |-> released[v] == voq_len[v])
+    assert property (@(posedge clk) disable iff (!rst_n || frozen[v]) !blocked[v] |-> released[v] == voq_len[v])
     else $error("mcq_ingress_order: VOQ %0d unblocked with unreleased cells", v);
 
     blocked_has_frontier :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || frozen[v])
         blocked[v] && !moving[v] |-> released[v] < voq_len[v])
     else $error("mcq_ingress_order: VOQ %0d blocked without an unreleased cell", v);
 
@@ -69,7 +71,7 @@ module mcq_ingress_order_chk
 
   dequeue_released :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dequeue_valid |-> released[dequeue_voq] != '0)
+      dequeue_valid && !frozen[dequeue_voq] |-> released[dequeue_voq] != '0)
   else $error("mcq_ingress_order: dequeue of VOQ %0d without a released cell", dequeue_voq);
 
   one_direct_increment :
