@@ -18,6 +18,12 @@ module mcq_request_agg_chk
     input logic                      issue_valid,
     input issue_in_t [NUM_PORTS-1:0] issue_by_input,
 
+    // Quarantine freeze and thaw of single VOQs
+    input port_t       [NUM_PORTS-1:0] freeze_dest,
+    input class_mask_t [NUM_PORTS-1:0] freeze_class,
+    input port_t       [NUM_PORTS-1:0] thaw_dest,
+    input class_mask_t [NUM_PORTS-1:0] thaw_class,
+
     input logic   [MAX_INFLIGHT-1:0]                               slot_valid,
     input logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] slot_hold,
     input logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] slot_firm,
@@ -112,6 +118,22 @@ module mcq_request_agg_chk
     end
   end
 
+  // Frozen VOQs, which request nothing until their thaw
+  class_mask_t [NUM_PORTS-1:0][NUM_PORTS-1:0] frozen;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if (!rst_n) begin
+          frozen[i][j] <= '0;
+        end else begin
+          frozen[i][j] <= (frozen[i][j] | (freeze_dest[i] == port_t'(j) ? freeze_class[i] : '0))
+              & ~(thaw_dest[i] == port_t'(j) ? thaw_class[i] : '0);
+        end
+      end
+    end
+  end
+
   // Expected snapshot, computed in the odd cycle from that cycle's counts and
   // holds. free[i][j][c] is set where the count exceeds the matched holds in
   // flight, and a request is clear where it exceeds all of them.
@@ -149,8 +171,9 @@ module mcq_request_agg_chk
               end
             end
             free[i][j][c] <= int'(sched_count[i][j][c]) > matched;
-            open[i][j][c] <= open_before[j][c] && up_before[i];
-            if (int'(sched_count[i][j][c]) > matched && open_before[j][c] && up_before[i]) begin
+            open[i][j][c] <= open_before[j][c] && up_before[i] && !frozen[i][j][c];
+            if (int'(sched_count[i][j][c]) > matched && open_before[j][c] && up_before[i]
+                && !frozen[i][j][c]) begin
               // Later classes win ties, so >= keeps the higher class number
               if (!found || level_before[c] >= level_before[best]) begin
                 best       = class_t'(c);
