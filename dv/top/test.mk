@@ -3,7 +3,8 @@
 # that need every port. Full-length performance runs are in dv/top/perf.mk.
 
 # The RAM access module binds into the RAM wrappers for error injection
-MCQ_TOP_FILES := $(call list_files,$(RTL_F) $(SVA_F)) dv/top/mcq_tb_ram_access.sv
+MCQ_TOP_FILES := $(call list_files,$(RTL_F) $(SVA_F)) dv/top/mcq_tb_ram_access.sv \
+  dv/top/mcq_tb_buffer_probe.sv
 MCQ_TOP_CPP := $(sort $(wildcard dv/top/*.cpp))
 
 # Declares one top-level test: name, build (top8 or top32), arguments
@@ -103,5 +104,8 @@ $(eval $(call mcq_top_test,ecc_ib_data,top8,+seed=ecc_ib_data_8p +ram=ib_data))
 $(eval $(call mcq_top_test,ecc_ib_link,top8,+seed=ecc_ib_link_8p +ram=ib_link))
 $(eval $(call mcq_top_test,ecc_ib_free_list,top8,+seed=ecc_ib_free_list_8p +ram=ib_free_list))
 $(eval $(call mcq_top_test,ecc_oq_data,top8,+seed=ecc_oq_data_8p +ram=oq_data))
+$(eval $(call mcq_top_test,quarantine_voq8,top8,+seed=quarantine_voq_8p +case=voq))
+$(eval $(call mcq_top_test,quarantine_mcast8,top8,+seed=quarantine_mcast_8p +case=mcast))
+$(eval $(call mcq_top_test,quarantine_owner_tag8,top8,+seed=quarantine_owner_tag_8p +case=owner_tag))
 $(eval $(call mcq_top_test,perf_queue_n32_l090_short_qps,top32,+seed=perf_queue_n32_l090_qps +ports=32 +load=0.9 +slots=2000 +starter=qps))
 $(eval $(call mcq_top_test,perf_tput_uniform_short_qps,top32,+seed=perf_tput_uniform_qps +pattern=uniform +slots=2000 +starter=qps))

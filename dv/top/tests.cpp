@@ -995,6 +995,7 @@ void test_admission_threshold(Env& env, const TestArgs& args);
 void test_lossless_hotspot_stall(Env& env, const TestArgs& args);
 void test_port_up_link_delay(Env& env, const TestArgs& args);
 void test_ecc(Env& env, const TestArgs& args);
+void test_quarantine(Env& env, const TestArgs& args);
 void test_sched_mode_change(Env& env, const TestArgs& args);
 std::function<void(Env&, const TestArgs&)> with_starter(std::function<void(Env&, const TestArgs&)> body);
 void test_mcast_mix(Env& env, const TestArgs& args);
@@ -1033,6 +1034,7 @@ const TestEntry* find_test(const std::string& test) {
         {"lossless_hotspot_stall", true, test_lossless_hotspot_stall},
         {"port_up_link_delay", true, test_port_up_link_delay},
         {"ecc", true, test_ecc},
+        {"quarantine", true, test_quarantine},
         {"perf_queue", true, with_starter(test_perf_queue)},
         {"perf_tput", true, with_starter(test_perf_tput)},
         {"sched_mode_change", true, test_sched_mode_change},

@@ -4,7 +4,9 @@
 #include <set>
 #include <sstream>
 
+#include "Vmcq_top__Dpi.h"
 #include "env.h"
+#include "flush_model.h"
 #include "ram_access.h"
 #include "test_steps.h"
 #include "tests.h"
@@ -15,11 +17,21 @@ namespace {
 
 using namespace steps;
 
+// Free-address probes of the input buffers, in elaboration order
+std::vector<std::pair<std::string, svScope>>& probe_registry() {
+    static std::vector<std::pair<std::string, svScope>> list;
+    return list;
+}
+
 constexpr int kLaneCodeBits = 72;
 constexpr int kPointerCodeBits = 15;
 constexpr uint32_t kIrqEccUncorrectable = 1u << 3;
 constexpr uint32_t kIrqEccCorrected = 1u << 4;
 constexpr int kCells = 12;
+// Matchings issue every two cycles up to 16 cycles after their snapshot, and
+// the snapshots of the first three cycles after a bad link read still hold
+// its queue, so at most ten matchings take it after its last good dequeue
+constexpr uint64_t kEmptyReadoutsMax = 10;
 
 const RamInstance& one_ram(const std::string& fragment) {
     const auto found = find_rams({fragment});
@@ -267,6 +279,7 @@ void test_ecc(Env& env, const TestArgs& args) {
         for (int k = 0; k < kCells; ++k) sent.insert(env.make_cell(input, output, 0));
         env.run_until([&] { return env.up[input].idle(); }, 4000);
         env.run(200);
+        const uint64_t poison_before = env.read_counter(reg::class_counter(output, 0, reg::kOqPoisonDrops));
         flip_every_word(link, {2, 9});
         set_oq_limit(env, 0, 256);
         env.run(4000);
@@ -275,6 +288,18 @@ void test_ecc(Env& env, const TestArgs& args) {
         env.model.predicted.per_class[input][0][reg::kQuarantineDrops] += lost.size();
         for (const auto& cell : lost) env.admission.on_discarded(cell.key, env.cycle);
         std::printf("MEASURE ecc_ib_link: quarantine of a VOQ of %d cells dropped %zu\n", kCells, lost.size());
+        // The head's own link is the first one read, so only the head can leave
+        if (lost.size() + 1 < static_cast<size_t>(kCells))
+            env.error("cells behind a broken link left the switch");
+        // Matches already in flight for the queue arrive poisoned and empty at
+        // the output, never more than the cells lost
+        const uint64_t empty_readouts =
+            env.read_counter(reg::class_counter(output, 0, reg::kOqPoisonDrops)) - poison_before;
+        std::printf("MEASURE ecc_ib_link: %llu empty read-outs of matches in flight\n",
+                    static_cast<unsigned long long>(empty_readouts));
+        if (empty_readouts > std::min<uint64_t>(kEmptyReadoutsMax, lost.size()))
+            env.error("more empty read-outs than matchings in flight for the quarantined queue");
+        env.model.predicted.per_class[output][0][reg::kOqPoisonDrops] += empty_readouts;
         expect_irq_cause(env, kIrqEccUncorrectable, true, "link double-bit");
         check_log(env, kLogIbPointerBad, input, 0, kBeatLink, 0, "link double-bit");
         flip_every_word(link, {2, 9});
@@ -314,4 +339,267 @@ void test_ecc(Env& env, const TestArgs& args) {
     report_cells(env);
 }
 
+// Quarantine of one queue: the cells behind a broken link are reclaimed
+
+namespace {
+
+constexpr int kIbCells = 1024;
+
+// Addresses the allocator of input `p` can hand out: never used, in the free
+// list or on their way out of it
+int free_addresses(int p) {
+    const std::string fragment = "g_port[" + std::to_string(p) + "].u_ingress_buffer.u_alloc";
+    for (const auto& probe : probe_registry()) {
+        if (probe.first.find(fragment) == std::string::npos) continue;
+        svSetScope(probe.second);
+        return mcq_tb_probe_free();
+    }
+    throw TestFailure("no free-address probe at input " + std::to_string(p));
+}
+
+void check_no_leak(Env& env) {
+    for (int p = 0; p < env.ports; ++p) {
+        const int free = free_addresses(p);
+        if (free != kIbCells) {
+            std::ostringstream msg;
+            msg << "input " << p << " has " << free << " free addresses after the drain, " << kIbCells << " expected";
+            env.error(msg.str());
+        }
+    }
+}
+
+// The uncorrectable pointer log holds exactly one link error at `address`
+void check_link_log(Env& env, int input, int address, const std::string& where) {
+    const uint32_t status_addr = kEccLogBase + 8 * static_cast<uint32_t>(kLogIbPointerBad);
+    const uint32_t location = env.read(status_addr + 4);
+    env.require((location & 0x3FF) == static_cast<uint32_t>(address), where + ": logged ADDRESS is not the broken link");
+    check_log(env, kLogIbPointerBad, input, 1, kBeatLink, 0, where);
+}
+
+void break_link(Env& env, int input, int address) {
+    const RamInstance& link = one_ram(port_path(input, "u_ingress_buffer.u_queue.u_link"));
+    if (!flip_bit(link, address, 2) || !flip_bit(link, address, 9)) throw TestFailure("link word outside the RAM");
+}
+
+uint64_t class_count(Env& env, int p, int c, int k) { return env.read_counter(reg::class_counter(p, c, k)); }
+
+// Waits for the interrupt of the link error and for the reclaim to end
+void wait_quarantine(Env& env, const std::string& where) {
+    if (!env.run_until([&] { return env.irq(); }, 20000)) throw TestFailure(where + ": no interrupt for the link error");
+    env.run(8000);
+    expect_irq_cause(env, kIrqEccUncorrectable, true, where);
+}
+
+// The cells of `keys`, which sit behind a link about to be read, are removed
+// as quarantine drops of `input` and class `cls` before the read, so that a
+// delivery of any of them is an error. They must be `want` distinct cells.
+void take_quarantined(Env& env, const std::set<uint64_t>& keys, int input, int cls, size_t want,
+                      const std::string& where) {
+    const auto lost = env.scoreboard.drop_pending_if([&](const Expected& cell) { return keys.count(cell.key) != 0; },
+                                                     "quarantined queue");
+    std::set<uint64_t> cells;
+    for (const auto& cell : lost) {
+        cells.insert(cell.key);
+        env.admission.on_discarded(cell.key, env.cycle);
+    }
+    if (cells.size() != want) env.error(where + ": cells behind the broken link already left or were never queued");
+    env.model.predicted.per_class[input][cls][reg::kQuarantineDrops] += want;
+}
+
+// Matches in flight for the queue read out empty and are dropped as poisoned
+// at their outputs
+void take_empty_readouts(Env& env, const std::vector<int>& outputs, int cls, const std::vector<uint64_t>& before,
+                         const std::string& where) {
+    uint64_t total = 0;
+    for (size_t k = 0; k < outputs.size(); ++k) {
+        const uint64_t empty = class_count(env, outputs[k], cls, reg::kOqPoisonDrops) - before[k];
+        env.model.predicted.per_class[outputs[k]][cls][reg::kOqPoisonDrops] += empty;
+        total += empty;
+    }
+    std::printf("MEASURE %s: %llu empty read-outs of matches in flight\n", where.c_str(),
+                static_cast<unsigned long long>(total));
+    if (total > kEmptyReadoutsMax) env.error(where + ": more empty read-outs than matchings in flight");
+}
+
+// Every port sends classes 0 to 2 to every port, except that `input` sends
+// its cells for `output` in `skip_class` in the other lossless class instead
+void traffic_around(Env& env, int input, int output, int skip_class, double load) {
+    TrafficSpec spec;
+    spec.load = load;
+    spec.ports = ports_except(env, 0);
+    spec.class_weight = {1, 1, 1, 0, 0, 0, 0, 0};
+    spec.start = env.cycle;
+    std::vector<double> slots;
+    for (int p : spec.ports) slots.push_back(env.slot(p));
+    Env* e = &env;
+    env.traffic.reset(new Traffic(spec, slots, env.rng.next(),
+                                  [e, input, output, skip_class](int src, int dest, bool, uint32_t, int cls, uint64_t) {
+                                      if (src == input && dest == output && cls == skip_class) cls = skip_class == 1 ? 0 : 1;
+                                      e->make_cell(src, dest, cls);
+                                  }));
+}
+
+void quarantine_config(Env& env) {
+    SwitchConfig& config = env.config;
+    config.class_enable = 0x07;
+    config.classes[0].lossless = true;
+    config.classes[0].ll_credits = 120;
+    config.classes[1].lossless = true;
+    config.classes[1].ll_credits = 120;
+    config.irq_enable = kIrqEccUncorrectable;
+    for (auto& p : config.ports) p.rate_inc = reg::kRate200;
+    set_links(env, 0.02, 0.01, 4);
+    bring_up(env, ports_except(env, 0));
+}
+
+// A lossless VOQ of 40 cells whose tenth link breaks while every other queue
+// of its input and every other port carry traffic
+void quarantine_voq(Env& env, int input) {
+    constexpr int kQueued = 40;
+    constexpr int kBroken = 9;
+    constexpr int kAfter = 20;
+    const int output = (input + 3) % env.ports;
+    const std::string where = "quarantine of a VOQ";
+
+    // The first cells the input has seen take addresses 0, 1, 2 and so on
+    set_oq_limit(env, 0, 0);
+    env.run(40);
+    std::vector<uint64_t> order;
+    for (int k = 0; k < kQueued; ++k) order.push_back(env.make_cell(input, output, 0));
+    env.run_until([&] { return env.up[input].idle(); }, 8000);
+    env.run(200);
+    break_link(env, input, kBroken);
+    take_quarantined(env, std::set<uint64_t>(order.begin() + kBroken + 1, order.end()), input, 0,
+                     static_cast<size_t>(kQueued - kBroken - 1), where);
+
+    traffic_around(env, input, output, 0, 0.3);
+    const std::vector<uint64_t> poison_before{class_count(env, output, 0, reg::kOqPoisonDrops)};
+    set_oq_limit(env, 0, 256);
+    wait_quarantine(env, where);
+
+    for (int k = 0; k <= kBroken; ++k)
+        env.require(pending_keys(env, [&](const Expected& c) { return c.key == order[static_cast<size_t>(k)]; }).empty(),
+                    where + ": a cell ahead of the broken link was not delivered");
+    take_empty_readouts(env, {output}, 0, poison_before, where);
+    check_link_log(env, input, kBroken, where);
+
+    // The queue carries cells again, and its reserve is whole at the end
+    for (int k = 0; k < kAfter; ++k) env.make_cell(input, output, 0);
+    env.run(4000);
+}
+
+// Multicast cells M1 {a, b}, M2 {a}, M3 {a, b} of one class, then unicast
+// cells to a and b behind them. M1's link breaks when it leaves the head, and
+// the reclaim of M2 and M3 must count them as claimed for a and b, or the
+// unicast cells would wait for ever.
+void quarantine_mcast(Env& env, int input) {
+    constexpr int kClass = 1;
+    const int a = (input + 1) % env.ports;
+    const int b = (input + 2) % env.ports;
+    const uint32_t both = (1u << a) | (1u << b);
+    const std::string where = "quarantine of a multicast queue";
+
+    set_oq_limit(env, kClass, 0);
+    env.run(40);
+    const uint64_t m1 = env.make_mcast(input, both, kClass);
+    const uint64_t m2 = env.make_mcast(input, 1u << a, kClass);
+    const uint64_t m3 = env.make_mcast(input, both, kClass);
+    std::vector<uint64_t> unicast;
+    for (int k = 0; k < 4; ++k) {
+        unicast.push_back(env.make_cell(input, a, kClass));
+        unicast.push_back(env.make_cell(input, b, kClass));
+    }
+    env.run_until([&] { return env.up[input].idle(); }, 8000);
+    env.run(200);
+    break_link(env, input, 0);
+    take_quarantined(env, {m2, m3}, input, kClass, 2, where);
+
+    traffic_around(env, input, input, kClass, 0.3);
+    const std::vector<uint64_t> poison_before{class_count(env, a, kClass, reg::kOqPoisonDrops),
+                                              class_count(env, b, kClass, reg::kOqPoisonDrops)};
+    set_oq_limit(env, kClass, 256);
+    wait_quarantine(env, where);
+
+    env.require(pending_keys(env, [&](const Expected& c) { return c.key == m1; }).empty(),
+                where + ": the head ahead of the broken link was not delivered");
+    take_empty_readouts(env, {a, b}, kClass, poison_before, where);
+    check_link_log(env, input, 0, where);
+    const auto stuck = pending_keys(env, [&](const Expected& c) {
+        return std::find(unicast.begin(), unicast.end(), c.key) != unicast.end();
+    });
+    env.require(stuck.empty(), where + ": unicast cells behind the lost multicast cells were not released");
+
+    // The multicast queue and the unicast queues of the class work again
+    for (int k = 0; k < 4; ++k) {
+        env.make_mcast(input, both, kClass);
+        env.make_cell(input, a, kClass);
+    }
+    env.run(4000);
+}
+
+// Address 500 holds a cell of VOQ q when the input is disabled. After the
+// enable, ten cells of q take addresses from 0 again and the fifth link
+// breaks. The reclaim must free the five cells behind it and never address
+// 500, whose owner tag still names q from before the disable.
+void quarantine_owner_tag(Env& env, int input) {
+    constexpr int kBefore = 500;
+    constexpr int kQueued = 10;
+    constexpr int kBroken = 4;
+    constexpr int kClass = 1;
+    const int output = (input + 3) % env.ports;
+    const std::string where = "stale owner tag";
+
+    for (int k = 0; k < kBefore; ++k) env.make_cell(input, (input + 1 + k % (env.ports - 1)) % env.ports, 0);
+    if (!env.run_until([&] { return env.scoreboard.pending() == 0; }, 40000))
+        throw TestFailure(where + ": the first cells were not delivered");
+    set_oq_limit(env, kClass, 0);
+    env.run(40);
+    env.make_cell(input, output, kClass);
+    env.run_until([&] { return env.up[input].idle(); }, 4000);
+    env.run(200);
+
+    env.config.ports[input].enable = false;
+    env.write(reg::port_base(input) + reg::kPortCtrl, 0);
+    const uint64_t start = env.cycle;
+    while (env.read(reg::port_base(input) + reg::kPortStatus) != 0x4 && env.cycle < start + 8000) env.run(20);
+    env.require(env.read(reg::port_base(input) + reg::kPortStatus) == 0x4, where + ": the input did not report disabled");
+    predict_flush(env, port_bit(input), 0);
+    env.enable_ports({input});
+
+    std::vector<uint64_t> order;
+    for (int k = 0; k < kQueued; ++k) order.push_back(env.make_cell(input, output, kClass));
+    env.run_until([&] { return env.up[input].idle(); }, 4000);
+    env.run(200);
+    break_link(env, input, kBroken);
+    take_quarantined(env, std::set<uint64_t>(order.begin() + kBroken + 1, order.end()), input, kClass,
+                     static_cast<size_t>(kQueued - kBroken - 1), where);
+    const std::vector<uint64_t> poison_before{class_count(env, output, kClass, reg::kOqPoisonDrops)};
+    set_oq_limit(env, kClass, 256);
+    wait_quarantine(env, where);
+    take_empty_readouts(env, {output}, kClass, poison_before, where);
+    check_link_log(env, input, kBroken, where);
+}
+
+}  // namespace
+
+void test_quarantine(Env& env, const TestArgs& args) {
+    const std::string which = args.text("case", "voq");
+    const int input = static_cast<int>(args.number("input", 2)) % env.ports;
+    quarantine_config(env);
+    if (which == "voq") {
+        quarantine_voq(env, input);
+    } else if (which == "mcast") {
+        quarantine_mcast(env, input);
+    } else if (which == "owner_tag") {
+        quarantine_owner_tag(env, input);
+    } else {
+        throw TestFailure("unknown +case=" + which);
+    }
+    finish(env);
+    check_no_leak(env);
+    report_cells(env);
+}
+
 }  // namespace mcq
+
+extern "C" void mcq_tb_probe_register(const char* path) { mcq::probe_registry().push_back({path, svGetScope()}); }
