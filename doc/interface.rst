@@ -266,6 +266,58 @@ error is dropped at the output queue (``OQ_POISON_DROPS``) or, if the error is
 found in the output queue itself, at the egress before its first beat is sent
 (``EGRESS_POISON_DROPS``), so a corrupted cell never leaves the switch.
 
+Link pointer errors
+~~~~~~~~~~~~~~~~~~~
+
+Each input buffer links the cells of a queue (a VOQ, or the multicast queue of
+a class) through next pointers. An uncorrectable error in a next pointer
+breaks that one queue, and the input quarantines it. Take a VOQ holding cells
+``c0`` to ``cn`` whose pointer from ``ck`` to ``ck+1`` is found bad: ``c0`` to
+``ck`` are delivered normally, and ``ck+1`` to ``cn`` are dropped and counted
+in ``QUARANTINE_DROPS`` of the input and class. For a multicast queue, the bad
+pointer is read when its head leaves, so the head has been sent to its whole
+fanout and every cell behind it is dropped. While a queue is quarantined:
+
+* It is left out of every snapshot taken from the third cycle after the one
+  in which the bad pointer was read. A unicast match for it that was already
+  in flight still reads out, with the poison
+  mark on all four beats and no cell, and its output queue drops it and counts
+  it in ``OQ_POISON_DROPS`` of that output and class. Matchings issue up to
+  16 cycles after their snapshot, so at most ten such read-outs follow one
+  error.
+* A cell for it whose last beat arrives is dropped, counted in
+  ``QUARANTINE_DROPS`` and its credit returned (check 7 of the table above).
+  Its length reads zero to admission.
+* Every other queue, including the other queues of its input and class, is
+  served as before.
+
+A reclaim walk then frees the buffers of the cells behind the bad pointer,
+counting each in ``QUARANTINE_DROPS`` of the input and class and returning its
+lossless credit as it is freed. For a multicast queue, the walk's end counts
+every output named by the lost cells as claimed, so unicast cells of the
+class that arrived behind them are released and sent. The queue then leaves
+quarantine empty and takes cells again. Every error raises
+``ECC_UNCORRECTABLE`` and is logged as an uncorrectable pointer error, with the
+address of the cell whose next pointer was read.
+
+Any number of queues of one input may be quarantined at once. A walk starts
+once no queue has entered quarantine for 32 cycles and covers the queues
+quarantined at that point. A queue that enters during a walk has its
+requests masked and its arrivals dropped at once, and it leaves quarantine
+after the next walk. Its error is logged as ``OVERFLOW`` when the log already
+holds one. A walk reads one owner tag per cycle that the buffer's own
+accesses leave free, so a quarantine ends within 32,768 cycles of its error.
+
+The walk finds a queue's buffers through owner tags, one per buffer, holding
+the queue and a valid bit. A tag is set when its cell is linked into a queue,
+and cleared when the cell is dequeued, when a multicast cell leaves its head,
+and when the walk frees the buffer. The tags sit in a RAM that is not reset.
+Instead, the walk reads only the addresses that the bump allocator has handed
+out since the last reset or re-initialization of the input, and the tag of an
+address is cleared when the bump allocator hands it out for the first time.
+A tag left valid from before a reset or a re-initialization is therefore
+never read.
+
 Admission
 ---------
 
@@ -718,7 +770,8 @@ queue, a cell read out of an input buffer, or a pointer. The log records the
 first failing lane of the first failing beat, and an uncorrectable lane or
 beat is recorded before a corrected one, so a read with both is logged only as
 uncorrectable. When the free list and the next pointers of one input report
-in the same cycle, the free list's location is logged. The logs raise no
+in the same cycle, the free list's location is logged. An uncorrectable next
+pointer also quarantines its queue (see "Link pointer errors"). The logs raise no
 interrupt of their own: ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` in
 ``IRQ_STATUS`` are set by every error, logged or not.
 
@@ -838,7 +891,8 @@ Counter ``k`` of port ``p`` and class ``c`` is at 0x4000 + 8 × (64 × ``p`` +
      - cells without a destination that is up
    * - 4
      - ``QUARANTINE_DROPS``
-     - cells dropped for a quarantined queue
+     - cells dropped for a quarantined queue: cells behind a bad next pointer,
+       and cells that arrive while their queue is quarantined
    * - 5
      - ``FLUSH_DROPS``
      - cells discarded by a port disable, at input ``p``, in output queue

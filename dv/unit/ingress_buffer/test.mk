@@ -41,6 +41,7 @@ INGRESS_BUFFER_FILES := \
 	rtl/ingress/mcq_ingress_buffer_read.sv \
 	rtl/ingress/mcq_ingress_buffer_mcast.sv \
 	rtl/ingress/mcq_ingress_order.sv \
+	rtl/ingress/mcq_ingress_reclaim.sv \
 	rtl/ingress/mcq_ingress_buffer.sv \
 	rtl/common/mcq_fifo_chk.sv \
 	rtl/common/mcq_ram_1p_chk.sv \
@@ -49,6 +50,7 @@ INGRESS_BUFFER_FILES := \
 	rtl/ingress/mcq_ingress_buffer_chk.sv \
 	rtl/ingress/mcq_ingress_buffer_mcast_chk.sv \
 	rtl/ingress/mcq_ingress_order_chk.sv \
+	rtl/ingress/mcq_ingress_reclaim_chk.sv \
 	rtl/common/mcq_fifo_bind.sv \
 	rtl/common/mcq_ram_1p_bind.sv \
 	rtl/common/mcq_ram_1r1w_bind.sv \
@@ -56,6 +58,7 @@ INGRESS_BUFFER_FILES := \
 	rtl/ingress/mcq_ingress_buffer_bind.sv \
 	rtl/ingress/mcq_ingress_buffer_mcast_bind.sv \
 	rtl/ingress/mcq_ingress_order_bind.sv \
+	rtl/ingress/mcq_ingress_reclaim_bind.sv \
 	dv/unit/common/mcq_unit_random_pkg.sv \
 	dv/unit/ingress_buffer/mcq_ingress_buffer_tb.sv
 
@@ -175,3 +178,22 @@ ingress_buffer_order_p8_FILES := $(INGRESS_BUFFER_FILES)
 ingress_buffer_order_p8_CPP :=
 ingress_buffer_order_p8_DEFINES := MCQ_NUM_PORTS=8
 ingress_buffer_order_p8_ARGS := +test=order +seed=order_walk_8p +cycles=40000 +verilator+quiet
+
+# Quarantine and reclaim walk alone: random owner tags below and above the
+# bump count, busy RAM cycles, link errors before and during a walk, and
+# arrivals for frozen queues
+UNIT_TESTS += ingress_reclaim_walk
+ingress_reclaim_walk_BUILD := ingress/reclaim_p8
+ingress_reclaim_walk_TOP := mcq_ingress_reclaim_tb
+ingress_reclaim_walk_FILES := \
+	rtl/pkg/mcq_pkg.sv \
+	rtl/ingress/mcq_ingress_buffer_pkg.sv \
+	rtl/common/mcq_fifo.sv \
+	rtl/common/mcq_fifo_chk.sv \
+	rtl/common/mcq_fifo_bind.sv \
+	rtl/ingress/mcq_ingress_reclaim.sv \
+	dv/unit/common/mcq_unit_random_pkg.sv \
+	dv/unit/ingress_buffer/mcq_ingress_reclaim_tb.sv
+ingress_reclaim_walk_CPP :=
+ingress_reclaim_walk_DEFINES := MCQ_NUM_PORTS=8
+ingress_reclaim_walk_ARGS := +seed=reclaim_walk_8p +rounds=12 +verilator+quiet
