@@ -54,8 +54,8 @@ module mcq_csr_acc
   function automatic logic class_event(
       int unsigned kind, class_t tclass, logic rx_cell, class_t rx_class, logic congestion_drop,
       class_t drop_class, logic quarantine_drop, class_t quarantine_class, logic nodest_drop,
-      class_t nodest_class,
-      logic oq_poison_drop, class_t oq_poison_class, logic tx_cell, class_t tx_class);
+      class_t nodest_class, logic oq_poison_drop, class_t oq_poison_class, logic tx_cell,
+      class_t tx_class);
     case (kind)
       RX_CELLS: return rx_cell && rx_class == tclass;
       TX_CELLS: return tx_cell && tx_class == tclass;

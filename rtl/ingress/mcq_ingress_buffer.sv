@@ -349,9 +349,9 @@ module mcq_ingress_buffer
 
   // Quarantine. A cell that commits for a frozen queue is freed instead of
   // linked, and counted with the reclaimed buffers.
-  assign commit_keep = commit_valid && !quarantined[commit.queue_index];
-  assign commit_drop = commit_valid && quarantined[commit.queue_index];
-  assign release_voq = release_valid && (32'(release_queue) < NUM_VOQ);
+  assign commit_keep   = commit_valid && !quarantined[commit.queue_index];
+  assign commit_drop   = commit_valid && quarantined[commit.queue_index];
+  assign release_voq   = release_valid && (32'(release_queue) < NUM_VOQ);
   assign release_mcast = release_valid && (32'(release_queue) >= NUM_VOQ);
 
   mcq_ingress_reclaim u_reclaim (
@@ -484,13 +484,13 @@ module mcq_ingress_buffer
     if (!rst_n) begin
       events.buffer <= '0;
     end else begin
-      events.buffer.ecc_corrected   <= ecc_corrected;
-      events.buffer.ecc_uncorrected <= ecc_uncorrected;
-      events.buffer.ptr_corrected   <= ptr_corrected_pending != '0;
-      events.buffer.ptr_uncorrected <= ptr_uncorrected_pending != '0;
-      events.buffer.ecc_where       <= (ecc_corrected || ecc_uncorrected) ? ecc_where : '0;
-      events.buffer.ptr_where       <= ptr_where;
-      events.buffer.quarantine_drop <= reclaim_free_valid;
+      events.buffer.ecc_corrected    <= ecc_corrected;
+      events.buffer.ecc_uncorrected  <= ecc_uncorrected;
+      events.buffer.ptr_corrected    <= ptr_corrected_pending != '0;
+      events.buffer.ptr_uncorrected  <= ptr_uncorrected_pending != '0;
+      events.buffer.ecc_where        <= (ecc_corrected || ecc_uncorrected) ? ecc_where : '0;
+      events.buffer.ptr_where        <= ptr_where;
+      events.buffer.quarantine_drop  <= reclaim_free_valid;
       events.buffer.quarantine_class <= reclaim_free_class;
     end
   end

@@ -461,9 +461,9 @@ module mcq_ingress_buffer_queue
 
   // The walker reads the link of a frontier that may be its VOQ's last cell,
   // so errors count only for words that are used
-  assign link_fields     = link_word[LINK_W-1:PTR_CODE_W];
-  assign link_used       = s3_valid || walk_link_used || pop_link_used;
-  assign ptr_corrected   = link_used && link_single;
+  assign link_fields = link_word[LINK_W-1:PTR_CODE_W];
+  assign link_used = s3_valid || walk_link_used || pop_link_used;
+  assign ptr_corrected = link_used && link_single;
   assign ptr_uncorrected = link_used && link_double;
   assign ptr_uncorrected_queue = s3_valid ? queue_t'(s3_voq) : walk_link_used ?
       queue_t'(walk_link_voq) : queue_t'(NUM_VOQ) + queue_t'(pop_link_class);

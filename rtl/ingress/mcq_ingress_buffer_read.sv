@@ -286,9 +286,9 @@ module mcq_ingress_buffer_read
   // Free once bank 3 has been read. The planes finish on different phases.
   assign free_valid = (cell_done[0] && !cell_mcast[0] && !cell_empty[0])
       || (cell_done[1] && !cell_mcast[1] && !cell_empty[1]);
-  assign free_addr  = cell_done[0] ? cell_addr[0] : cell_addr[1];
+  assign free_addr = cell_done[0] ? cell_addr[0] : cell_addr[1];
   assign free_class = cell_done[0] ? cell_class[0] : cell_class[1];
-  assign free_attr  = cell_done[0] ? cell_attr[0] : cell_attr[1];
+  assign free_attr = cell_done[0] ? cell_attr[0] : cell_attr[1];
   assign done_valid = (cell_done[0] && cell_mcast[0]) || (cell_done[1] && cell_mcast[1]);
   assign done_entry = cell_done[0] ? cell_entry[0] : cell_entry[1];
 

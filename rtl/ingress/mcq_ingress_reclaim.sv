@@ -31,16 +31,16 @@ module mcq_ingress_reclaim
     input cell_attr_t drop_attr,
 
     // Owner tag and attribute RAM cycles left by the queue logic
-    input  logic     [IB_COUNT_W-1:0] used_limit,
-    input  logic                      tag_port_free,
-    output logic                      tag_read,
-    output logic                      tag_clear,
-    output ib_addr_t                  tag_addr,
-    input  owner_tag_t                tag_data,
-    input  logic                      attr_port_free,
-    output logic                      attr_read,
-    output ib_addr_t                  attr_addr,
-    input  cell_attr_t                attr_data,
+    input  logic       [IB_COUNT_W-1:0] used_limit,
+    input  logic                        tag_port_free,
+    output logic                        tag_read,
+    output logic                        tag_clear,
+    output ib_addr_t                    tag_addr,
+    input  owner_tag_t                  tag_data,
+    input  logic                        attr_port_free,
+    output logic                        attr_read,
+    output ib_addr_t                    attr_addr,
+    input  cell_attr_t                  attr_data,
 
     // Frees, in cycles without a unicast read-out free
     input  logic       free_busy,
@@ -76,37 +76,37 @@ module mcq_ingress_reclaim
   } walk_state_e;
 
   // Quarantine
-  logic        [    NUM_QUEUES-1:0] covered;
-  logic        [      SETTLE_W-1:0] settle;
-  logic                             enter;
-  logic                             release_any;
-  queue_t                           release_pick;
+  logic        [  NUM_QUEUES-1:0] covered;
+  logic        [    SETTLE_W-1:0] settle;
+  logic                           enter;
+  logic                           release_any;
+  queue_t                         release_pick;
 
   // Walk
-  walk_state_e                      state;
-  ib_addr_t                         walk_addr;
-  count_t                           walk_limit;
-  logic                             walk_last;
-  logic                             tag_match;
-  class_t                           found_class;
-  cell_attr_t                       found_attr;
-  logic                             found_cleared;
-  logic                             found_attr_asked;
-  logic                             found_attr_held;
-  logic                             attr_read_q;
-  logic                             walk_free;
+  walk_state_e                    state;
+  ib_addr_t                       walk_addr;
+  count_t                         walk_limit;
+  logic                           walk_last;
+  logic                           tag_match;
+  class_t                         found_class;
+  cell_attr_t                     found_attr;
+  logic                           found_cleared;
+  logic                           found_attr_asked;
+  logic                           found_attr_held;
+  logic                           attr_read_q;
+  logic                           walk_free;
 
   // Arrival drops
-  drop_t                            drop_in;
-  drop_t                            drop_head;
-  logic                             drop_pop;
-  logic                             drop_empty;
+  drop_t                          drop_in;
+  drop_t                          drop_head;
+  logic                           drop_pop;
+  logic                           drop_empty;
 
   // The drop FIFO takes one cell per four cycles and empties first, and its
   // checker flags a push while full
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                             drop_full;
-  logic        [  DROP_COUNT_W-1:0] drop_count;
+  logic                           drop_full;
+  logic        [DROP_COUNT_W-1:0] drop_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Entry

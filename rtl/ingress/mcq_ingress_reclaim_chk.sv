@@ -3,20 +3,20 @@ module mcq_ingress_reclaim_chk
   import mcq_pkg::*;
   import mcq_ingress_buffer_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+    input logic  clk,
+    input logic  rst_n,
     input port_t port_id,
 
     // Reclaim state
-    input logic [NUM_QUEUES-1:0] quarantined,
-    input logic                  release_valid,
-    input queue_t                release_queue,
-    input logic                  walk_read,
-    input logic                  walk_check,
-    input logic                  walk_busy,
-    input logic                  tag_port_free,
-    input logic                  tag_read,
-    input logic                  tag_clear,
+    input logic   [NUM_QUEUES-1:0] quarantined,
+    input logic                    release_valid,
+    input queue_t                  release_queue,
+    input logic                    walk_read,
+    input logic                    walk_check,
+    input logic                    walk_busy,
+    input logic                    tag_port_free,
+    input logic                    tag_read,
+    input logic                    tag_clear,
 
     // Queue logic
     input logic   e0_valid,
@@ -55,8 +55,10 @@ module mcq_ingress_reclaim_chk
       released_voq |-> !(issue_here && issue_voq == release_queue[VOQ_W-1:0])
       && !(s1_valid && s1_voq == release_queue[VOQ_W-1:0])
       && !(s2_valid && s2_voq == release_queue[VOQ_W-1:0]))
-  else $error("mcq_ingress_reclaim %0d: VOQ %0d released with a dequeue in flight", port_id,
-              release_queue);
+  else
+    $error(
+        "mcq_ingress_reclaim %0d: VOQ %0d released with a dequeue in flight", port_id, release_queue
+    );
 
   // A commit for a frozen queue is dropped, so nothing is linked into a queue
   // that was frozen in the cycle before

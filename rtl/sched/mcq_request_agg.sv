@@ -65,8 +65,8 @@ module mcq_request_agg
     issue_in_t issued;
 
     assign inc_valid[i] = count[i].inc_valid;
-    assign inc_voq[i]   = count[i].inc_voq;
-    assign inc_dest[i]  = inc_voq[i][VOQ_W-1:CLASS_W];
+    assign inc_voq[i] = count[i].inc_voq;
+    assign inc_dest[i] = inc_voq[i][VOQ_W-1:CLASS_W];
     assign inc_class[i] = inc_valid[i] ? class_mask_t'(1) << inc_voq[i][CLASS_W-1:0] : '0;
 
     // Quarantine freeze and release
@@ -77,12 +77,12 @@ module mcq_request_agg
     assign thaw_class[i] = count[i].release_valid ?
         class_mask_t'(1) << count[i].release_voq[CLASS_W-1:0] : '0;
 
-    assign issued       = issue.by_input[i];
+    assign issued = issue.by_input[i];
     assign dec_valid[i] = issue.valid && issued.valid && !issued.mcast;
-    assign dec_dest[i]  = issued.dest;
+    assign dec_dest[i] = issued.dest;
     assign dec_class[i] = dec_valid[i] ? class_mask_t'(1) << issued.tclass : '0;
 
-    assign bp_class[i]  = bp[i].bp;
+    assign bp_class[i] = bp[i].bp;
   end
 
   // Class ranking: c outranks d at a higher level, or at an equal level with a

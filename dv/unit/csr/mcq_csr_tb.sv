@@ -259,7 +259,7 @@ module mcq_csr_tb;
       class_count[p][ev_egress[p].tx_class][1] += ev_egress[p].tx_cell;
       class_count[p][ev_admission[p].drop_class][2] += ev_admission[p].congestion_drop;
       class_count[p][ev_ingress[p].nodest_class][3] += ev_ingress[p].nodest_drop;
-      class_count[p][ev_admission[p].drop_class][4] += ev_admission[p].quarantine_drop;
+      class_count[p][ev_buffer[p].quarantine_class][4] += ev_buffer[p].quarantine_drop;
       class_count[p][ev_oq[p].poison_class][6] += ev_oq[p].poison_drop;
       class_count[p][ev_buffer[p].flush_class][5] += ev_buffer[p].flush_drop;
       class_count[p][ev_egress[p].tx_class][5] += ev_egress[p].flush_drop;
@@ -731,7 +731,9 @@ module mcq_csr_tb;
             ecc_where: event_where(),
             ptr_where: event_where(),
             flush_drop: event_bit(),
-            flush_class: event_class()
+            flush_class: event_class(),
+            quarantine_drop: event_bit(),
+            quarantine_class: event_class()
         };
         ev_oq[p] = '{
             poison_drop: event_bit(),

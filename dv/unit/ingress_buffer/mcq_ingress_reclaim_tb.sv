@@ -15,59 +15,59 @@ module mcq_ingress_reclaim_tb;
 
   typedef logic [IB_COUNT_W-1:0] count_t;
 
-  logic                            clk = 1'b0;
-  logic                            rst_n;
+  logic                             clk = 1'b0;
+  logic                             rst_n;
 
   // Design ports
-  logic                            error_valid;
-  queue_t                          error_queue;
-  logic       [NUM_QUEUES-1:0]     quarantined;
-  logic                            freeze_valid;
-  queue_t                          freeze_queue;
-  logic                            release_valid;
-  queue_t                          release_queue;
-  logic                            drop_valid;
-  ib_addr_t                        drop_addr;
-  class_t                          drop_class;
-  cell_attr_t                      drop_attr;
-  count_t                          used_limit;
-  logic                            tag_port_free;
-  logic                            tag_read;
-  logic                            tag_clear;
-  ib_addr_t                        tag_addr;
-  owner_tag_t                      tag_data;
-  logic                            attr_port_free;
-  logic                            attr_read;
-  ib_addr_t                        attr_addr;
-  cell_attr_t                      attr_data;
-  logic                            free_busy;
-  logic                            free_valid;
-  ib_addr_t                        free_addr;
-  class_t                          free_class;
-  cell_attr_t                      free_attr;
+  logic                             error_valid;
+  queue_t                           error_queue;
+  logic            [NUM_QUEUES-1:0] quarantined;
+  logic                             freeze_valid;
+  queue_t                           freeze_queue;
+  logic                             release_valid;
+  queue_t                           release_queue;
+  logic                             drop_valid;
+  ib_addr_t                         drop_addr;
+  class_t                           drop_class;
+  cell_attr_t                       drop_attr;
+  count_t                           used_limit;
+  logic                             tag_port_free;
+  logic                             tag_read;
+  logic                             tag_clear;
+  ib_addr_t                         tag_addr;
+  owner_tag_t                       tag_data;
+  logic                             attr_port_free;
+  logic                             attr_read;
+  ib_addr_t                         attr_addr;
+  cell_attr_t                       attr_data;
+  logic                             free_busy;
+  logic                             free_valid;
+  ib_addr_t                         free_addr;
+  class_t                           free_class;
+  cell_attr_t                       free_attr;
 
   // RAM models and reference state
-  owner_tag_t                      tags            [IB_CELLS];
-  cell_attr_t                      attrs           [IB_CELLS];
-  bit                              owned           [IB_CELLS];
-  bit                              freed           [IB_CELLS];
-  bit                              dropped_out     [IB_CELLS];
-  bit                              drop_pending    [IB_CELLS];
-  bit                              model_frozen    [NUM_QUEUES];
-  longint                          frozen_at       [NUM_QUEUES];
-  bit                              released_seen   [NUM_QUEUES];
-  class_t                          drop_class_of   [IB_CELLS];
-  cell_attr_t                      drop_attr_of    [IB_CELLS];
-  logic                            error_taken;
-  queue_t                          error_taken_queue;
+  owner_tag_t                       tags               [  IB_CELLS];
+  cell_attr_t                       attrs              [  IB_CELLS];
+  bit                               owned              [  IB_CELLS];
+  bit                               freed              [  IB_CELLS];
+  bit                               dropped_out        [  IB_CELLS];
+  bit                               drop_pending       [  IB_CELLS];
+  bit                               model_frozen       [NUM_QUEUES];
+  longint                           frozen_at          [NUM_QUEUES];
+  bit                               released_seen      [NUM_QUEUES];
+  class_t                           drop_class_of      [  IB_CELLS];
+  cell_attr_t                       drop_attr_of       [  IB_CELLS];
+  logic                             error_taken;
+  queue_t                           error_taken_queue;
 
-  longint unsigned                 rng;
-  longint                          cycle = 0;
-  int                              failures = 0;
-  int                              walk_frees = 0;
-  int                              arrival_frees = 0;
-  int                              stale_tags = 0;
-  bit                              checks_done = 1'b0;
+  longint unsigned                  rng;
+  longint                           cycle = 0;
+  int                               failures = 0;
+  int                               walk_frees = 0;
+  int                               arrival_frees = 0;
+  int                               stale_tags = 0;
+  bit                               checks_done = 1'b0;
 
   mcq_ingress_reclaim u_dut (
       .clk           (clk),
@@ -143,7 +143,8 @@ module mcq_ingress_reclaim_tb;
       end
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (quarantined[q] != model_frozen[q]) begin
-          fail($sformatf("queue %0d quarantine %0d, model %0d", q, quarantined[q], model_frozen[q]));
+          fail($sformatf("queue %0d quarantine %0d, model %0d", q, quarantined[q], model_frozen[q]
+               ));
           model_frozen[q] = quarantined[q];
         end
       end
@@ -158,26 +159,33 @@ module mcq_ingress_reclaim_tb;
             fail($sformatf("arrival at %0d freed with other fields", free_addr));
           arrival_frees++;
         end else begin
-          if (!owned[free_addr]) fail($sformatf("address %0d freed without an owner in quarantine", free_addr));
+          if (!owned[free_addr])
+            fail($sformatf("address %0d freed without an owner in quarantine", free_addr));
           if (freed[free_addr]) fail($sformatf("address %0d freed twice", free_addr));
-          if (tags[free_addr].valid) fail($sformatf("address %0d freed before its tag was cleared", free_addr));
+          if (tags[free_addr].valid)
+            fail($sformatf("address %0d freed before its tag was cleared", free_addr));
           if (free_class != tags[free_addr].queue_index[CLASS_W-1:0])
             fail($sformatf("address %0d freed with class %0d", free_addr, free_class));
-          if (free_attr != attrs[free_addr]) fail($sformatf("address %0d freed with other attributes", free_addr));
+          if (free_attr != attrs[free_addr])
+            fail($sformatf("address %0d freed with other attributes", free_addr));
           freed[free_addr] = 1'b1;
           walk_frees++;
         end
       end
       if (release_valid) begin
-        if (!model_frozen[release_queue]) fail($sformatf("queue %0d released while not frozen", release_queue));
+        if (!model_frozen[release_queue])
+          fail($sformatf("queue %0d released while not frozen", release_queue));
         if (cycle - frozen_at[release_queue] < longint'(SETTLE_CYCLES))
-          fail($sformatf("queue %0d released %0d cycles after its error", release_queue,
-                         cycle - frozen_at[release_queue]));
+          fail($sformatf(
+               "queue %0d released %0d cycles after its error",
+               release_queue,
+               cycle - frozen_at[release_queue]
+               ));
         for (int a = 0; a < IB_CELLS; a++) begin
           if (owned[a] && tags[a].queue_index == release_queue && !freed[a])
             fail($sformatf("queue %0d released with buffer %0d not freed", release_queue, a));
         end
-        model_frozen[release_queue] = 1'b0;
+        model_frozen[release_queue]  = 1'b0;
         released_seen[release_queue] = 1'b1;
       end
     end
@@ -205,13 +213,13 @@ module mcq_ingress_reclaim_tb;
 
   // A cell for a frozen queue commits and is handed to the reclaim
   task automatic arrival(queue_t q, ib_addr_t address);
-    drop_valid      = 1'b1;
-    drop_addr       = address;
-    drop_class      = q[CLASS_W-1:0];
-    drop_attr       = cell_attr_t'($urandom);
+    drop_valid             = 1'b1;
+    drop_addr              = address;
+    drop_class             = q[CLASS_W-1:0];
+    drop_attr              = cell_attr_t'($urandom);
     drop_class_of[address] = drop_class;
-    drop_attr_of[address] = drop_attr;
-    drop_pending[address] = 1'b1;
+    drop_attr_of[address]  = drop_attr;
+    drop_pending[address]  = 1'b1;
     step();
     drop_valid = 1'b0;
   endtask
@@ -283,14 +291,18 @@ module mcq_ingress_reclaim_tb;
       waited++;
     end
     repeat (4) step();
-    if (quarantined != '0) fail($sformatf("round %0d: quarantine not over after %0d cycles", index, waited));
+    if (quarantined != '0)
+      fail($sformatf("round %0d: quarantine not over after %0d cycles", index, waited));
     for (int t = 0; t < TARGETS; t++) begin
-      if (!released_seen[target[t]]) fail($sformatf("round %0d: queue %0d never released", index, target[t]));
+      if (!released_seen[target[t]])
+        fail($sformatf("round %0d: queue %0d never released", index, target[t]));
     end
     for (int a = 0; a < IB_CELLS; a++) begin
-      if (owned[a] && !freed[a]) fail($sformatf("round %0d: buffer %0d of a quarantined queue not freed", index, a));
+      if (owned[a] && !freed[a])
+        fail($sformatf("round %0d: buffer %0d of a quarantined queue not freed", index, a));
       if (drop_pending[a]) fail($sformatf("round %0d: arrival at %0d not freed", index, a));
-      if (a >= int'(limit) && freed[a]) fail($sformatf("round %0d: buffer %0d above the bump count freed", index, a));
+      if (a >= int'(limit) && freed[a])
+        fail($sformatf("round %0d: buffer %0d above the bump count freed", index, a));
     end
     $display("round %0d: limit %0d, %0d cycles to release", index, limit, waited);
   endtask
@@ -303,11 +315,11 @@ module mcq_ingress_reclaim_tb;
     rng = seed_from_name(seed_name);
     error_valid = 1'b0;
     error_queue = '0;
-    drop_valid  = 1'b0;
-    drop_addr   = '0;
-    drop_class  = '0;
-    drop_attr   = '0;
-    used_limit  = '0;
+    drop_valid = 1'b0;
+    drop_addr = '0;
+    drop_class = '0;
+    drop_attr = '0;
+    used_limit = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       model_frozen[q] = 1'b0;
       frozen_at[q]    = 0;
@@ -323,8 +335,9 @@ module mcq_ingress_reclaim_tb;
     for (int r = 0; r < rounds; r++) begin
       round(r);
     end
-    $display("%0d buffers freed by walks, %0d arrivals freed, %0d stale tags above the bump count left alone",
-             walk_frees, arrival_frees, stale_tags);
+    $display(
+        "%0d buffers freed by walks, %0d arrivals freed, %0d stale tags above the bump count left alone",
+        walk_frees, arrival_frees, stale_tags);
     if (walk_frees == 0 || arrival_frees == 0 || stale_tags == 0) fail("a case was not exercised");
     checks_done = 1'b1;
     if (failures == 0) begin
