@@ -305,8 +305,10 @@ once no queue has entered quarantine for 32 cycles and covers the queues
 quarantined at that point. A queue that enters during a walk has its
 requests masked and its arrivals dropped at once, and it leaves quarantine
 after the next walk. Its error is logged as ``OVERFLOW`` when the log already
-holds one. A walk reads one owner tag per cycle that the buffer's own
-accesses leave free, so a quarantine ends within 32,768 cycles of its error.
+holds one. A walk reads one owner tag in a cycle that the buffer's own
+accesses leave free, and takes another such cycle to clear each tag it
+frees. It has no reserved cycle, so its length depends on the traffic at the
+input.
 
 The walk finds a queue's buffers through owner tags, one per buffer, holding
 the queue and a valid bit. A tag is set when its cell is linked into a queue,

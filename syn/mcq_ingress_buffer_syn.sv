@@ -47,6 +47,10 @@ module mcq_ingress_buffer_syn
 
     output logic inc_valid,
     output voq_t inc_voq,
+    output logic freeze_valid,
+    output voq_t freeze_voq,
+    output logic release_valid,
+    output voq_t release_voq,
 
     output xbar_beat_t [1:0] readout_beat,
 
@@ -101,6 +105,10 @@ module mcq_ingress_buffer_syn
 
   assign inc_valid                 = count.inc_valid;
   assign inc_voq                   = count.inc_voq;
+  assign freeze_valid              = count.freeze_valid;
+  assign freeze_voq                = count.freeze_voq;
+  assign release_valid             = count.release_valid;
+  assign release_voq               = count.release_voq;
 
   assign readout_beat              = readout.beat;
 

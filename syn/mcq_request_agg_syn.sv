@@ -13,6 +13,10 @@ module mcq_request_agg_syn
 
     input logic        [NUM_PORTS-1:0] inc_valid,
     input voq_t        [NUM_PORTS-1:0] inc_voq,
+    input logic        [NUM_PORTS-1:0] freeze_valid,
+    input voq_t        [NUM_PORTS-1:0] freeze_voq,
+    input logic        [NUM_PORTS-1:0] release_valid,
+    input voq_t        [NUM_PORTS-1:0] release_voq,
     input class_mask_t [NUM_PORTS-1:0] bp,
 
     output logic                                        snap_valid,
@@ -47,6 +51,10 @@ module mcq_request_agg_syn
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     assign count[p].inc_valid = inc_valid[p];
     assign count[p].inc_voq   = inc_voq[p];
+    assign count[p].freeze_valid = freeze_valid[p];
+    assign count[p].freeze_voq = freeze_voq[p];
+    assign count[p].release_valid = release_valid[p];
+    assign count[p].release_voq = release_voq[p];
     assign bp_link[p].bp      = bp[p];
   end
 

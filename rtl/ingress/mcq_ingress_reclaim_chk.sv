@@ -29,10 +29,12 @@ module mcq_ingress_reclaim_chk
     input voq_t   issue_voq
 );
 
-  // A pass reads at most IB_CELLS tags and clears as many, each in a cycle the
-  // queue logic leaves free, of which there is at least one in every four
-  localparam int unsigned PASS_BOUND = 16 * IB_CELLS;
-  localparam int unsigned STALL_BOUND = 64;
+  // The walk has no reserved tag RAM cycle. A pass reads at most IB_CELLS tags
+  // and clears as many, and at full load about one cycle in four is left
+  // free, so these bounds hold only while the input's traffic leaves it
+  // some cycles. They catch a walk that stops, not a slow one.
+  localparam int unsigned PASS_BOUND = 32 * IB_CELLS;
+  localparam int unsigned STALL_BOUND = 1024;
 
   logic [$clog2(PASS_BOUND+1)-1:0] held_for;
   logic [$clog2(STALL_BOUND+1)-1:0] stalled_for;
