@@ -106,6 +106,7 @@ $(eval $(call mcq_top_test,ecc_ib_free_list,top8,+seed=ecc_ib_free_list_8p +ram=
 $(eval $(call mcq_top_test,ecc_oq_data,top8,+seed=ecc_oq_data_8p +ram=oq_data))
 $(eval $(call mcq_top_test,quarantine_voq8,top8,+seed=quarantine_voq_8p +case=voq))
 $(eval $(call mcq_top_test,quarantine_mcast8,top8,+seed=quarantine_mcast_8p +case=mcast))
+$(eval $(call mcq_top_test,quarantine_walker8,top8,+seed=quarantine_walker_8p +case=walker))
 $(eval $(call mcq_top_test,quarantine_owner_tag8,top8,+seed=quarantine_owner_tag_8p +case=owner_tag))
 $(eval $(call mcq_top_test,perf_queue_n32_l090_short_qps,top32,+seed=perf_queue_n32_l090_qps +ports=32 +load=0.9 +slots=2000 +starter=qps))
 $(eval $(call mcq_top_test,perf_tput_uniform_short_qps,top32,+seed=perf_tput_uniform_qps +pattern=uniform +slots=2000 +starter=qps))

@@ -537,6 +537,45 @@ void quarantine_mcast(Env& env, int input) {
     env.run(4000);
 }
 
+// The same multicast and unicast cells with the link from the first unicast
+// cell for a to the next one broken instead. The release walker reads that
+// link when the claims of M1 to M3 release the first cell, so VOQ (a, class)
+// is quarantined by the walker and loses all four of its cells, the released
+// one included, while every multicast copy and the cells for b are delivered.
+void quarantine_walker(Env& env, int input) {
+    constexpr int kClass = 1;
+    constexpr int kFirstUnicast = 3;
+    const int a = (input + 1) % env.ports;
+    const int b = (input + 2) % env.ports;
+    const uint32_t both = (1u << a) | (1u << b);
+    const std::string where = "quarantine by the release walker";
+
+    set_oq_limit(env, kClass, 0);
+    env.run(40);
+    env.make_mcast(input, both, kClass);
+    env.make_mcast(input, 1u << a, kClass);
+    env.make_mcast(input, both, kClass);
+    std::set<uint64_t> for_a;
+    for (int k = 0; k < 4; ++k) {
+        for_a.insert(env.make_cell(input, a, kClass));
+        env.make_cell(input, b, kClass);
+    }
+    env.run_until([&] { return env.up[input].idle(); }, 8000);
+    env.run(200);
+    break_link(env, input, kFirstUnicast);
+    take_quarantined(env, for_a, input, kClass, for_a.size(), where);
+
+    traffic_around(env, input, a, kClass, 0.3);
+    const std::vector<uint64_t> poison_before{class_count(env, a, kClass, reg::kOqPoisonDrops)};
+    set_oq_limit(env, kClass, 256);
+    wait_quarantine(env, where);
+    take_empty_readouts(env, {a}, kClass, poison_before, where);
+    check_link_log(env, input, kFirstUnicast, where);
+
+    for (int k = 0; k < 4; ++k) env.make_cell(input, a, kClass);
+    env.run(4000);
+}
+
 // Address 500 holds a cell of VOQ q when the input is disabled. After the
 // enable, ten cells of q take addresses from 0 again and the fifth link
 // breaks. The reclaim must free the five cells behind it and never address
@@ -590,6 +629,8 @@ void test_quarantine(Env& env, const TestArgs& args) {
         quarantine_voq(env, input);
     } else if (which == "mcast") {
         quarantine_mcast(env, input);
+    } else if (which == "walker") {
+        quarantine_walker(env, input);
     } else if (which == "owner_tag") {
         quarantine_owner_tag(env, input);
     } else {
