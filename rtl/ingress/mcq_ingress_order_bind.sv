@@ -28,5 +28,6 @@ bind mcq_ingress_order mcq_ingress_order_chk u_ingress_order_chk (
     .remove_class   (remove_class),
     .remove_outputs (remove_outputs),
     .order_block    (order_block),
-    .order_single   (order_single)
+    .order_single   (order_single),
+    .frozen         (frozen)
 );
