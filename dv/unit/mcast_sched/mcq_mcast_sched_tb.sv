@@ -42,6 +42,8 @@ module mcq_mcast_sched_tb;
   port_mask_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] order_block;
   port_mask_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] order_single;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] req;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] req_clear;
+  sched_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] req_count;
   class_t [NUM_PORTS-1:0][NUM_PORTS-1:0] req_class;
   level_t [NUM_PORTS-1:0][NUM_PORTS-1:0] req_level;
   level_t [NUM_CLASSES-1:0] class_level;
@@ -132,7 +134,8 @@ module mcq_mcast_sched_tb;
   assign snapshot.req        = req;
   assign snapshot.req_class  = req_class;
   assign snapshot.req_level  = req_level;
-  assign snapshot.req_count  = '0;
+  assign snapshot.req_count  = req_count;
+  assign snapshot.req_clear  = req_clear;
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_port
     assign oq_bp[i].bp          = bp_mask[i];
@@ -553,24 +556,34 @@ module mcq_mcast_sched_tb;
     end
   endtask
 
+  // Unicast requests. A backlogged queue is requested clear with a full
+  // count. Random requests are clear or thin at random, and a thin one
+  // stands for a queue of one cell that the engine masks while an older
+  // matching holds the pair.
   task automatic drive_requests();
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
+        logic clear;
         if (mode == "review3") begin
           // Input 1 holds outputs 1 and 2 out of the early allocation and
           // can take only one of them
           req[i][j]       <= unicast_on && i == 1 && (j == 1 || j == 2);
           req_class[i][j] <= '0;
           req_level[i][j] <= level_t'(7);
+          clear = 1'b1;
         end else if (mode == "share") begin
           req[i][j]       <= unicast_on && i == 0 && j == 0;
           req_class[i][j] <= '0;
           req_level[i][j] <= '0;
+          clear = 1'b1;
         end else begin
           req[i][j]       <= unicast_on && chance(25);
           req_class[i][j] <= class_t'(pick(NUM_CLASSES));
           req_level[i][j] <= level_t'(pick(4));
+          clear = chance(50);
         end
+        req_clear[i][j] <= clear;
+        req_count[i][j] <= clear ? sched_count_t'(SCHED_COUNT_MAX) : sched_count_t'(1);
       end
     end
   endtask
@@ -726,6 +739,8 @@ module mcq_mcast_sched_tb;
     order_block  = '0;
     order_single = '0;
     req          = '0;
+    req_clear    = '0;
+    req_count    = '0;
     req_class    = '0;
     req_level    = '0;
     head_valid   = '0;
