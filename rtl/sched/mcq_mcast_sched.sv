@@ -19,6 +19,7 @@ module mcq_mcast_sched
     // Holds of the matchings in flight, from the engine's snapshot interface
     input logic   [MAX_INFLIGHT-1:0]                               hold_valid,
     input logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold,
+    input logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_firm,
     input class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_class,
 
     mcq_mcast_if.mcast      mcast,
@@ -33,62 +34,67 @@ module mcq_mcast_sched
   localparam int unsigned OLDER_SPAN = 2;
 
   // Registered configuration and port state
-  port_mask_t                                      up;
-  port_mask_t  [ NUM_CLASSES-1:0]                  open;
-  class_mask_t [ NUM_CLASSES-1:0]                  outranks;
-  level_t      [ NUM_CLASSES-1:0]                  level;
-  class_mask_t [   NUM_PORTS-1:0]                  bp_class;
-  class_mask_t [   NUM_PORTS-1:0]                  bp_seen;
-  logic        [    WEIGHT_W-1:0]                  weight;
+  port_mask_t                                       up;
+  port_mask_t  [ NUM_CLASSES-1:0]                   open;
+  class_mask_t [ NUM_CLASSES-1:0]                   outranks;
+  level_t      [ NUM_CLASSES-1:0]                   level;
+  class_mask_t [   NUM_PORTS-1:0]                   bp_class;
+  class_mask_t [   NUM_PORTS-1:0]                   bp_seen;
+  logic        [    WEIGHT_W-1:0]                   weight;
 
   // Holds for the offer, [input][output]
-  port_mask_t  [   NUM_PORTS-1:0]                  held_any;
+  port_mask_t  [   NUM_PORTS-1:0]                   held_any;
 
   // Matchings after their early allocation
-  logic        [        FLIGHT:1]                  flight_valid;
-  logic        [        FLIGHT:1][ INFLIGHT_W-1:0] flight_slot;
-  logic                                            late_read;
-  logic                                            late_prepare;
-  logic        [  INFLIGHT_W-1:0]                  late_prepare_slot;
-  logic        [MAX_INFLIGHT-1:0]                  older;
+  logic        [        FLIGHT:1]                   flight_valid;
+  logic        [        FLIGHT:1][  INFLIGHT_W-1:0] flight_slot;
+  logic                                             late_read;
+  logic                                             late_prepare;
+  logic        [  INFLIGHT_W-1:0]                   late_prepare_slot;
+  logic        [MAX_INFLIGHT-1:0]                   older;
 
   // Per-input offers and candidates, [input][output]
-  logic        [   NUM_PORTS-1:0]                  offer_valid;
-  class_t      [   NUM_PORTS-1:0]                  offer_class;
-  level_t      [   NUM_PORTS-1:0]                  offer_level;
-  port_mask_t  [   NUM_PORTS-1:0]                  early_candidate;
-  class_t      [   NUM_PORTS-1:0]                  late_class;
-  level_t      [   NUM_PORTS-1:0]                  late_level;
-  port_mask_t  [   NUM_PORTS-1:0]                  late_candidate;
+  logic        [   NUM_PORTS-1:0]                   offer_valid;
+  class_t      [   NUM_PORTS-1:0]                   offer_class;
+  level_t      [   NUM_PORTS-1:0]                   offer_level;
+  port_mask_t  [   NUM_PORTS-1:0]                   early_candidate;
+  class_t      [   NUM_PORTS-1:0]                   late_class;
+  level_t      [   NUM_PORTS-1:0]                   late_level;
+  port_mask_t  [   NUM_PORTS-1:0]                   late_candidate;
 
   // Grants, [output][input], and claims, [input][output]
-  port_mask_t  [   NUM_PORTS-1:0]                  early_grant;
-  port_mask_t  [   NUM_PORTS-1:0]                  late_grant;
-  port_mask_t  [   NUM_PORTS-1:0]                  early_claim;
-  port_mask_t  [   NUM_PORTS-1:0]                  late_claim;
+  port_mask_t  [   NUM_PORTS-1:0]                   early_grant;
+  port_mask_t  [   NUM_PORTS-1:0]                   late_grant;
+  port_mask_t  [   NUM_PORTS-1:0]                   early_claim;
+  port_mask_t  [   NUM_PORTS-1:0]                   late_claim;
 
   // Buffer side per input, read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  class_mask_t [   NUM_PORTS-1:0]                  seen_head_valid;
-  ib_addr_t    [   NUM_PORTS-1:0][NUM_CLASSES-1:0] seen_head_addr;
-  port_mask_t  [   NUM_PORTS-1:0][NUM_CLASSES-1:0] seen_head_fanout;
-  port_mask_t  [   NUM_PORTS-1:0][NUM_CLASSES-1:0] seen_order_block;
-  port_mask_t  [   NUM_PORTS-1:0][NUM_CLASSES-1:0] seen_order_single;
-  logic        [   NUM_PORTS-1:0]                  seen_advance_valid;
-  class_t      [   NUM_PORTS-1:0]                  seen_advance_class;
-  logic        [   NUM_PORTS-1:0]                  seen_claim_valid;
-  class_t      [   NUM_PORTS-1:0]                  seen_claim_class;
-  port_mask_t  [   NUM_PORTS-1:0]                  seen_claim_outputs;
-  logic        [   NUM_PORTS-1:0]                  seen_claim_first;
-  logic        [   NUM_PORTS-1:0]                  seen_remove_valid;
-  class_t      [   NUM_PORTS-1:0]                  seen_remove_class;
-  port_mask_t  [   NUM_PORTS-1:0]                  seen_remove_outputs;
+  class_mask_t [   NUM_PORTS-1:0]                   seen_head_valid;
+  ib_addr_t    [   NUM_PORTS-1:0][ NUM_CLASSES-1:0] seen_head_addr;
+  port_mask_t  [   NUM_PORTS-1:0][ NUM_CLASSES-1:0] seen_head_fanout;
+  port_mask_t  [   NUM_PORTS-1:0][ NUM_CLASSES-1:0] seen_order_block;
+  port_mask_t  [   NUM_PORTS-1:0][ NUM_CLASSES-1:0] seen_order_single;
+  logic        [   NUM_PORTS-1:0]                   seen_advance_valid;
+  class_t      [   NUM_PORTS-1:0]                   seen_advance_class;
+  logic        [   NUM_PORTS-1:0]                   seen_claim_valid;
+  class_t      [   NUM_PORTS-1:0]                   seen_claim_class;
+  port_mask_t  [   NUM_PORTS-1:0]                   seen_claim_outputs;
+  logic        [   NUM_PORTS-1:0]                   seen_claim_first;
+  logic        [   NUM_PORTS-1:0]                   seen_remove_valid;
+  class_t      [   NUM_PORTS-1:0]                   seen_remove_class;
+  port_mask_t  [   NUM_PORTS-1:0]                   seen_remove_outputs;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Unicast matches of the matchings in flight, [input][slot]
+  logic        [   NUM_PORTS-1:0][MAX_INFLIGHT-1:0] firm_valid;
+  port_t       [   NUM_PORTS-1:0][MAX_INFLIGHT-1:0] firm_dest;
+  class_t      [   NUM_PORTS-1:0][MAX_INFLIGHT-1:0] firm_class;
+
   // Shared pointers
-  port_t       [      LEVELS-1:0]                  pointer;
-  logic        [   NUM_PORTS-1:0]                  move_valid;
-  level_t      [   NUM_PORTS-1:0]                  move_level;
+  port_t       [      LEVELS-1:0]                   pointer;
+  logic        [   NUM_PORTS-1:0]                   move_valid;
+  level_t      [   NUM_PORTS-1:0]                   move_level;
 
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_bp
     assign bp_class[j] = bp[j].bp;
@@ -143,6 +149,40 @@ module mcq_mcast_sched
     end
   end
 
+  // A matching matches an input to one output at most, so each slot's
+  // unicast match of an input is kept as output and class. Every slot valid
+  // here is older than the matching whose offer is chosen in the next cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      firm_valid <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
+          firm_valid[i][k] <= hold_firm[k][i] != '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
+        port_t  dest;
+        class_t tclass;
+        dest   = '0;
+        tclass = '0;
+        for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+          if (hold_firm[k][i][j]) begin
+            dest   = dest | port_t'(j);
+            tclass = tclass | hold_class[k][i][j];
+          end
+        end
+        firm_dest[i][k]  <= dest;
+        firm_class[i][k] <= tclass;
+      end
+    end
+  end
+
   // Matching pipeline from the early allocation on
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -193,6 +233,9 @@ module mcq_mcast_sched
         .outranks         (outranks),
         .level            (level),
         .held_any         (held_any[i]),
+        .firm_valid       (firm_valid[i]),
+        .firm_dest        (firm_dest[i]),
+        .firm_class       (firm_class[i]),
         .early_valid      (mcast.early_valid),
         .early_slot       (mcast.early_slot),
         .early_claim      (early_claim[i]),

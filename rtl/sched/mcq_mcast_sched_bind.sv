@@ -8,6 +8,7 @@ bind mcq_mcast_sched mcq_mcast_sched_chk #(
     .bp_class        (bp_class),
     .hold_valid      (hold_valid),
     .hold            (hold),
+    .hold_firm       (hold_firm),
     .hold_class      (hold_class),
     .early_valid     (mcast.early_valid),
     .early_slot      (mcast.early_slot),

@@ -16,6 +16,7 @@ module mcq_mcast_sched_chk
 
     input logic   [MAX_INFLIGHT-1:0]                               hold_valid,
     input logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold,
+    input logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_firm,
     input class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_class,
 
     // Engine side
@@ -80,6 +81,12 @@ module mcq_mcast_sched_chk
   logic        [  MAX_INFLIGHT-1:0]                                 hold_valid_used;
   logic        [  MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] hold_used;
   class_t      [  MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] hold_class_used;
+
+  // Unicast matches made by the matchings in flight, per input, class and
+  // output, as the offer of the next matching sees them
+  port_mask_t  [     NUM_PORTS-1:0][NUM_CLASSES-1:0]                firm_now;
+  port_mask_t  [     NUM_PORTS-1:0][NUM_CLASSES-1:0]                firm_seen;
+  port_mask_t  [     NUM_PORTS-1:0][NUM_CLASSES-1:0]                firm_used;
 
   // Offers recorded at the early allocation, per slot and input
   logic        [  MAX_INFLIGHT-1:0][  NUM_PORTS-1:0]                record_valid;
@@ -163,6 +170,19 @@ module mcq_mcast_sched_chk
     end
   end
 
+  always_comb begin
+    firm_now = '0;
+    for (int k = 0; k < MAX_INFLIGHT; k++) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          if (hold_valid[k] && hold_firm[k][i][j]) begin
+            firm_now[i][hold_class[k][i][j]][j] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // Mask pipeline
   always_ff @(posedge clk) begin
     up_seen <= port_up;
@@ -177,6 +197,8 @@ module mcq_mcast_sched_chk
     block_used      <= block_seen;
     single_seen     <= order_single;
     single_used     <= single_seen;
+    firm_seen       <= firm_now;
+    firm_used       <= firm_seen;
     hold_valid_used <= hold_valid;
     hold_used       <= hold;
     hold_class_used <= hold_class;
@@ -219,9 +241,10 @@ module mcq_mcast_sched_chk
   end
 
   // What each offer may take. The early allocation reads the residue of
-  // this cycle and the masks the offer was chosen from, and never passes
-  // order_single. The late fill passes order_single behind a pair that an
-  // older matching has matched in the class of the offer.
+  // this cycle and the masks the offer was chosen from, and passes
+  // order_single only behind a unicast match that a matching in flight had
+  // made when the offer was chosen. The late fill passes order_single behind
+  // a pair that an older matching has matched in the class of the offer.
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] early_may;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] late_may;
 
@@ -246,7 +269,8 @@ module mcq_mcast_sched_chk
           end
         end
         early_may[i][j] = offer_valid[i] && up_seen[i] && cell_valid[i][oc] && cell_residue[i][oc][j] &&
-            open_used[oc][j] && !block_used[i][oc][j] && !single_used[i][oc][j] && up_seen[j];
+            open_used[oc][j] && !block_used[i][oc][j] &&
+            (!single_used[i][oc][j] || firm_used[i][oc][j]) && up_seen[j];
         late_may[i][j] = live && up_seen[i] && cell_residue[i][lc][j] && open_used[lc][j] &&
             !block_used[i][lc][j] && (!single_used[i][lc][j] || held) && up_seen[j] &&
             (late_in_free[i] || record_busy[late_slot][i]) && late_out_free[j];

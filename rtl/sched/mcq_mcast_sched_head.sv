@@ -20,8 +20,12 @@ module mcq_mcast_sched_head
     input class_mask_t [NUM_CLASSES-1:0] outranks,
     input level_t      [NUM_CLASSES-1:0] level,
 
-    // Outputs that any matching in flight holds for this input, for the offer
-    input port_mask_t held_any,
+    // Outputs that any matching in flight holds for this input, for the offer,
+    // and the unicast match of this input in each slot
+    input port_mask_t                    held_any,
+    input logic       [MAX_INFLIGHT-1:0] firm_valid,
+    input port_t      [MAX_INFLIGHT-1:0] firm_dest,
+    input class_t     [MAX_INFLIGHT-1:0] firm_class,
 
     // Early allocation
     input  logic                        early_valid,
@@ -75,6 +79,7 @@ module mcq_mcast_sched_head
   port_mask_t                     claim_outputs;
 
   // Offer
+  port_mask_t  [ NUM_CLASSES-1:0] firm_held;
   port_mask_t  [ NUM_CLASSES-1:0] visible_offer;
   port_mask_t  [ NUM_CLASSES-1:0] visible_early;
   class_mask_t                    offer_any;
@@ -167,14 +172,24 @@ module mcq_mcast_sched_head
 
   // Offer. An output held by an older matching in flight counts as visible
   // for the choice, because that matching may still turn out to take the
-  // unicast cell in front. The early allocation itself uses only outputs
-  // without that exception.
+  // unicast cell in front. The early allocation itself passes order_single
+  // only behind a unicast match that an older matching has already made in
+  // the class, because that match will issue ahead of the claim.
+  always_comb begin
+    firm_held = '0;
+    for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
+      if (firm_valid[k]) begin
+        firm_held[firm_class[k]][firm_dest[k]] = 1'b1;
+      end
+    end
+  end
+
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_visible
     port_mask_t base;
 
     assign base = head_valid[c] ? residue[c] & open[c] & ~order_block[c] : '0;
     assign visible_offer[c] = base & (~order_single[c] | held_any);
-    assign visible_early[c] = base & ~order_single[c];
+    assign visible_early[c] = base & (~order_single[c] | firm_held[c]);
     assign offer_any[c] = visible_offer[c] != '0;
   end
 

@@ -193,6 +193,7 @@ module mcq_top
       .bp        (oq_bp),
       .hold_valid(snapshot.hold_valid),
       .hold      (snapshot.hold),
+      .hold_firm (snapshot.hold_firm),
       .hold_class(snapshot.hold_class),
       .mcast     (mcast.mcast),
       .head      (mcast_head)

@@ -87,6 +87,12 @@ module mcq_mcast_sched_tb;
   int early_claims;
   int late_claims;
   int single_passes;
+  int early_single_passes;
+  int owed_input[$];
+  int owed_cell[$];
+  int owed_output[$];
+  int owed_class[$];
+  longint owed_due[$];
   int removals;
   int deliveries;
   int mcast_issues[NUM_PORTS];
@@ -173,6 +179,7 @@ module mcq_mcast_sched_tb;
       .bp        (oq_bp),
       .hold_valid(snapshot.hold_valid),
       .hold      (snapshot.hold),
+      .hold_firm (snapshot.hold_firm),
       .hold_class(snapshot.hold_class),
       .mcast     (mcast.mcast),
       .head      (head)
@@ -297,7 +304,7 @@ module mcq_mcast_sched_tb;
           cell_refs[id]++;
           first_claims[i]++;
         end
-        check_masks(i, c, claim_outputs[i]);
+        check_masks(i, c, id, claim_outputs[i]);
       end
     end
 
@@ -345,11 +352,26 @@ module mcq_mcast_sched_tb;
     end
   endtask
 
+  // A unicast issue of the input, output and class seen from back cycles ago
+  function automatic bit unicast_issued(int back, int i, int j, int c);
+    issue_in_t entry;
+    entry = issue_history[slot_of(back)][i];
+    return issued_history[slot_of(
+        back
+    )] && entry.valid && !entry.mcast && entry.dest == port_t'(j) && entry.tclass == class_t'(c);
+  endfunction
+
   // A claim seen at the buffer in cycle x was decided from masks of cycle
-  // x - MASK_DELAY. An early claim never passes order_single. A late claim
-  // passes it only behind an older matching's unicast match of the same
-  // input, output and class, which issues one or three cycles before.
-  task automatic check_masks(int i, int c, port_mask_t outputs);
+  // x - MASK_DELAY. A claim passes order_single only behind an older
+  // matching's unicast match of the same input, output and class. For a late
+  // claim that match issues one or three cycles before. For an early claim
+  // it was made when the offer was chosen, so it issues between four cycles
+  // before the claim and the claim's own issue, which comes 12 cycles after
+  // it and is checked at the delivery. EARLY_ISSUE bounds the wait.
+  localparam int unsigned EARLY_ISSUE = 16;
+  localparam int unsigned FIRM_BACK = 4;
+
+  task automatic check_masks(int i, int c, int id, port_mask_t outputs);
     logic early;
     early = early_history[slot_of(1)];
     if (!up_history[slot_of(2)][i]) begin
@@ -369,32 +391,68 @@ module mcq_mcast_sched_tb;
       if (single_history[slot_of(MASK_DELAY)][i][c][j]) begin
         logic matched;
         matched = 1'b0;
-        for (int back = 1; back <= 3; back += 2) begin
-          issue_in_t entry;
-          entry = issue_history[slot_of(back)][i];
-          if (issued_history[slot_of(
-                  back
-              )] && entry.valid && !entry.mcast && entry.dest == port_t'(j) &&
-                  entry.tclass == class_t'(c)) begin
-            matched = 1'b1;
+        single_passes++;
+        if (early) begin
+          early_single_passes++;
+          for (int back = 1; back <= FIRM_BACK; back++) begin
+            if (unicast_issued(back, i, j, c)) matched = 1'b1;
+          end
+          if (!matched) begin
+            owed_input.push_back(i);
+            owed_cell.push_back(id);
+            owed_output.push_back(j);
+            owed_class.push_back(c);
+            owed_due.push_back(now + EARLY_ISSUE);
+          end
+        end else begin
+          for (int back = 1; back <= 3; back += 2) begin
+            if (unicast_issued(back, i, j, c)) matched = 1'b1;
+          end
+          if (!matched) begin
+            fail($sformatf(
+                 "input %0d class %0d: late claim for output %0d under order_single, no older match",
+                 i,
+                 c,
+                 j
+                 ));
           end
         end
-        single_passes++;
-        if (early || !matched) begin
-          fail($sformatf(
-               "input %0d class %0d: claim for output %0d under order_single (%s)",
-               i,
-               c,
-               j,
-               early ? "early" : "late, no older match"
-               ));
-        end
+      end
+    end
+  endtask
+
+  // Early claims under order_single: the unicast match they passed behind
+  // must issue before the claim does
+  task automatic settle_owed();
+    for (int n = owed_due.size() - 1; n >= 0; n--) begin
+      int i;
+      i = owed_input[n];
+      if (issue.valid && issue.by_input[i].valid && !issue.by_input[i].mcast &&
+          issue.by_input[i].dest == port_t'(owed_output[n]) &&
+          issue.by_input[i].tclass == class_t'(owed_class[n])) begin
+        owed_due[n] = 0;
+      end else if (owed_due[n] <= now) begin
+        fail($sformatf(
+             "input %0d class %0d: early claim for output %0d under order_single, no older match",
+             i,
+             owed_class[n],
+             owed_output[n]
+             ));
+        owed_due[n] = 0;
+      end
+      if (owed_due[n] == 0) begin
+        owed_input.delete(n);
+        owed_cell.delete(n);
+        owed_output.delete(n);
+        owed_class.delete(n);
+        owed_due.delete(n);
       end
     end
   endtask
 
   // Issue: every multicast delivery against the model
   task automatic issue_events();
+    settle_owed();
     if (!issue.valid) return;
     for (int i = 0; i < NUM_PORTS; i++) begin
       issue_in_t  entry;
@@ -444,6 +502,16 @@ module mcq_mcast_sched_tb;
       end
       for (int j = 0; j < NUM_PORTS; j++) begin
         if (!outputs[j]) continue;
+        for (int n = 0; n < owed_due.size(); n++) begin
+          if (owed_cell[n] == id && owed_output[n] == j) begin
+            fail($sformatf(
+                 "input %0d cell %0d: delivered to output %0d ahead of the unicast match its early claim passed",
+                 i,
+                 id,
+                 j
+                 ));
+          end
+        end
         if (last_delivered[i][cell_class[id]][j] >= id) begin
           fail($sformatf(
                "input %0d class %0d output %0d: cell %0d after cell %0d",
@@ -626,8 +694,9 @@ module mcq_mcast_sched_tb;
   // fanout, every reference dropped, and one first claim per read-out
   task automatic final_checks();
     $display(
-        "cells %0d, deliveries %0d, early claims %0d, late claims %0d, removals %0d, order_single passes %0d, cleared %0d",
-        next_id, deliveries, early_claims, late_claims, removals, single_passes, flushes);
+        "cells %0d, deliveries %0d, early claims %0d, late claims %0d, removals %0d, order_single passes %0d (early %0d), cleared %0d",
+        next_id, deliveries, early_claims, late_claims, removals, single_passes,
+        early_single_passes, flushes);
     if (mode != "share" && (next_id < cycles / 20 || early_claims == 0 || late_claims == 0)) begin
       fail("too little multicast traffic for the test to mean anything");
     end
@@ -690,22 +759,23 @@ module mcq_mcast_sched_tb;
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "mcast";
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 10000;
     if (!$value$plusargs("weight=%d", weight_arg)) weight_arg = 1;
-    rng           = seed_from_name(seed_name);
-    failures      = 0;
-    first_failure = "";
-    now           = 0;
-    next_id       = 0;
-    weight        = WEIGHT_W'(weight_arg);
-    share_mcast   = 0;
-    share_unicast = 0;
-    share_idle    = 0;
-    early_claims  = 0;
-    late_claims   = 0;
-    single_passes = 0;
-    removals      = 0;
-    deliveries    = 0;
-    flushes       = 0;
-    share_window  = 1'b0;
+    rng                 = seed_from_name(seed_name);
+    failures            = 0;
+    first_failure       = "";
+    now                 = 0;
+    next_id             = 0;
+    weight              = WEIGHT_W'(weight_arg);
+    share_mcast         = 0;
+    share_unicast       = 0;
+    share_idle          = 0;
+    early_claims        = 0;
+    late_claims         = 0;
+    single_passes       = 0;
+    early_single_passes = 0;
+    removals            = 0;
+    deliveries          = 0;
+    flushes             = 0;
+    share_window        = 1'b0;
     for (int i = 0; i < NUM_PORTS; i++) begin
       first_claims[i] = 0;
       down_cycles[i]  = 0;
