@@ -29,8 +29,18 @@ module mcq_csr
 
     mcq_cfg_if.csr   cfg,
     mcq_event_if.csr events[NUM_PORTS],
-    mcq_flush_if.csr flush [NUM_PORTS]
+    mcq_flush_if.csr flush [NUM_PORTS],
+
+    // Outputs taken from a multicast head cell because their port is down,
+    // per input, from the multicast scheduler
+    input logic       [NUM_PORTS-1:0] mcast_remove_valid,
+    input class_t     [NUM_PORTS-1:0] mcast_remove_class,
+    input port_mask_t [NUM_PORTS-1:0] mcast_remove_outputs
 );
+
+  // Missing multicast copies of an input and class in a cycle, sized like
+  // the increments of the flush drop accumulators
+  typedef logic [$clog2(NUM_PORTS + 4)-1:0] removed_t;
 
   logic                                req_valid;
   logic                                req_commit;
@@ -80,6 +90,8 @@ module mcq_csr
   ecc_where_t  [   ECC_LOGS-1:0]       ecc_log_location;
   logic        [   ECC_LOGS-1:0]       ecc_log_clear;
 
+  removed_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] removed_q;
+
   assign unused_pprot = pprot;
 
   // APB front end
@@ -126,6 +138,18 @@ module mcq_csr
         buffer_q[p]    <= events[p].buffer;
         oq_q[p]        <= events[p].oq;
         egress_q[p]    <= events[p].egress;
+      end
+    end
+
+    // Each removed output is one missing copy
+    always_ff @(posedge clk) begin
+      if (!csr_rst_n) begin
+        removed_q[p] <= '0;
+      end else begin
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          removed_q[p][c] <= (mcast_remove_valid[p] && mcast_remove_class[p] == class_t'(c)) ?
+              removed_t'($countones(mcast_remove_outputs[p])) : '0;
+        end
       end
     end
 
@@ -208,6 +232,7 @@ module mcq_csr
       .buffer   (buffer_q),
       .oq       (oq_q),
       .egress   (egress_q),
+      .removed  (removed_q),
       .req_valid(req_valid),
       .req_write(req_write),
       .req_addr (req_addr),

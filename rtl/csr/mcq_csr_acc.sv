@@ -22,6 +22,9 @@ module mcq_csr_acc
     input oq_events_t        oq,
     input egress_events_t    egress,
 
+    // Missing multicast copies of this input per class
+    input logic [NUM_CLASSES-1:0][$clog2(NUM_PORTS + 4)-1:0] removed,
+
     input  logic                              flush,
     input  logic [GROUP_W-1:0]                flush_group,
     output logic [  KINDS-1:0][ECC_ACC_W-1:0] flush_value
@@ -49,7 +52,7 @@ module mcq_csr_acc
 
   localparam int unsigned PORT_GROUP = NUM_CLASSES;
   localparam int unsigned GROUPS = NUM_CLASSES + 1;
-  localparam int unsigned ECC_INC_W = 2;
+  localparam int unsigned ECC_INC_W = $clog2(NUM_PORTS + 4);
 
   function automatic logic class_event(
       int unsigned kind, class_t tclass, logic rx_cell, class_t rx_class, logic congestion_drop,
@@ -81,13 +84,14 @@ module mcq_csr_acc
         assign group_value[c][k] = '0;
       end else if (k == FLUSH_DROPS) begin : g_flush
         // The input buffer, the output queue and a cell cut off at the egress
-        // can each discard one cell of the class in a cycle
+        // can each discard one cell of the class in a cycle, and a multicast
+        // head can lose several outputs
         logic [ECC_INC_W-1:0] flushed;
         logic [ECC_ACC_W-1:0] count;
 
         assign flushed = ECC_INC_W'(buffer.flush_drop && buffer.flush_class == class_t'(c)) +
             ECC_INC_W'(oq.flush_drop[c]) +
-            ECC_INC_W'(egress.flush_drop && egress.tx_class == class_t'(c));
+            ECC_INC_W'(egress.flush_drop && egress.tx_class == class_t'(c)) + removed[c];
 
         mcq_csr_acc_count #(
             .WIDTH(ECC_ACC_W),

@@ -19,6 +19,9 @@ module mcq_csr_counters
     input oq_events_t        [NUM_PORTS-1:0] oq,
     input egress_events_t    [NUM_PORTS-1:0] egress,
 
+    // Missing multicast copies per input and class
+    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][$clog2(NUM_PORTS + 4)-1:0] removed,
+
     // Request from the APB front end
     input  logic                  req_valid,
     input  logic                  req_write,
@@ -45,7 +48,9 @@ module mcq_csr_counters
   // events.
   localparam int unsigned APB_GAP = 2;
   localparam int unsigned FLUSH_INTERVAL_MAX = WORDS + (WORDS + 1) / 2;
-  localparam int unsigned ECC_EVENTS_MAX = 3;
+  // A flush drop counter also takes up to NUM_PORTS missing multicast copies
+  // in a cycle, besides one event each from the buffer, queue and egress
+  localparam int unsigned ECC_EVENTS_MAX = 3 + NUM_PORTS;
   localparam int unsigned ACC_W = $clog2(FLUSH_INTERVAL_MAX + 1);
   localparam int unsigned ECC_ACC_W = $clog2(ECC_EVENTS_MAX * FLUSH_INTERVAL_MAX + 1);
 
@@ -193,6 +198,7 @@ module mcq_csr_counters
         .buffer     (buffer[p]),
         .oq         (oq[p]),
         .egress     (egress[p]),
+        .removed    (removed[p]),
         .flush      (flush_valid && flush_port == port_t'(p)),
         .flush_group(flush_group),
         .flush_value(port_value[p])

@@ -81,6 +81,17 @@ module mcq_top
 
   assign port_up = cfg.port_up;
 
+  // Missing multicast copies for the flush drop counters
+  port_mask_t                 mcast_remove_valid;
+  class_t     [NUM_PORTS-1:0] mcast_remove_class;
+  port_mask_t [NUM_PORTS-1:0] mcast_remove_outputs;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_mcast_remove
+    assign mcast_remove_valid[p]   = mcast_head[p].remove_valid;
+    assign mcast_remove_class[p]   = mcast_head[p].remove_class;
+    assign mcast_remove_outputs[p] = mcast_head[p].remove_outputs;
+  end
+
   // Per-port units
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     mcq_cell_if rx_cell ();
@@ -209,23 +220,26 @@ module mcq_top
 
   // Registers
   mcq_csr u_csr (
-      .clk       (clk),
-      .core_rst_n(core_rst_n),
-      .csr_rst_n (csr_rst_n),
-      .paddr     (paddr),
-      .psel      (psel),
-      .penable   (penable),
-      .pwrite    (pwrite),
-      .pwdata    (pwdata),
-      .pstrb     (pstrb),
-      .pprot     (pprot),
-      .prdata    (prdata),
-      .pready    (pready),
-      .pslverr   (pslverr),
-      .irq       (irq),
-      .cfg       (cfg.csr),
-      .events    (events),
-      .flush     (flush)
+      .clk                 (clk),
+      .core_rst_n          (core_rst_n),
+      .csr_rst_n           (csr_rst_n),
+      .paddr               (paddr),
+      .psel                (psel),
+      .penable             (penable),
+      .pwrite              (pwrite),
+      .pwdata              (pwdata),
+      .pstrb               (pstrb),
+      .pprot               (pprot),
+      .prdata              (prdata),
+      .pready              (pready),
+      .pslverr             (pslverr),
+      .irq                 (irq),
+      .cfg                 (cfg.csr),
+      .events              (events),
+      .flush               (flush),
+      .mcast_remove_valid  (mcast_remove_valid),
+      .mcast_remove_class  (mcast_remove_class),
+      .mcast_remove_outputs(mcast_remove_outputs)
   );
 
 endmodule
