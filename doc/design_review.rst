@@ -238,12 +238,20 @@ that the covering test is not in place yet.
        unicast cell for that claim, about 26 cycles per pair.
      - high
      - ``order_single`` marks a VOQ with exactly one released cell not yet
-       issued, and the multicast scheduler may then claim the head at its
-       late fill when an older matching in flight holds that cell.
+       issued. The multicast scheduler may then claim the head at its late
+       fill when an older matching in flight holds that cell, and at its
+       early allocation when a matching in flight had already matched that
+       cell when the offer was chosen.
      - The buffer side is exercised by ``ingress_buffer_mcast_p8`` and
        ``ingress_buffer_mcast_p4``, whose scheduler model uses the mask
-       that way. The top test ``review_mcast_alternate`` measures 0.39 of the
-       line rate, which misses the target (known issue).
+       that way. The multicast scheduler benches (``mcast_sched_random_p4``,
+       ``mcast_sched_random_p8``, ``mcast_sched_ports_p8``) check that every
+       claim passing ``order_single`` issues after the unicast match it
+       passed. The top test ``review_mcast_alternate`` measures 0.54 of the
+       line rate (0.39 with the late fill alone), which misses the target
+       (known issue). The next unicast cell is released only after the
+       claim, so each pair still costs a snapshot-to-match time plus the
+       release path, 16 cycles in all.
    * - 20
      - M1 {9, 12} then M2 {9}. M1 is claimed and a reclaim or a port removal
        takes output 9 from M2 without a claim. The claim count for output 9
