@@ -84,6 +84,9 @@ module mcq_egress_sched_chk
       tx_valid && !tx_eop
   ));
 
+  a_tx_start_port_up :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_sop |-> port_up);
+
   a_tx_marks_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (tx_sop || tx_eop) |-> tx_valid);
 

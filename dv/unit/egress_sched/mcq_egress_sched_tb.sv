@@ -113,6 +113,8 @@ module mcq_egress_sched_tb;
   credit_return_t returns[$];
   int unsigned outstanding[NUM_CLASSES];
   cell_t tx_expect[$];
+  bit first_pending;
+  cell_t first_entry;
   cell_t tx_current;
   int unsigned tx_beat;
 
@@ -142,6 +144,7 @@ module mcq_egress_sched_tb;
   longint unsigned credit_errors_seen;
   longint unsigned poison_drops_seen;
   longint unsigned flush_drops_seen;
+  longint unsigned pin_cuts_seen;
   longint unsigned avail_rise_cycle;
   bit latency_probe;
   bit probe_pending;
@@ -205,6 +208,7 @@ module mcq_egress_sched_tb;
     expect_tx_event = 1'b0;
     expect_credit_err = 1'b0;
     expect_flush_event = 1'b0;
+    first_pending = 1'b0;
     last_read_cycle = 0;
     config_settle = 4;
   endfunction
@@ -407,19 +411,27 @@ module mcq_egress_sched_tb;
     expect_tx_event = 1'b0;
     expect_flush_event = 1'b0;
 
-    // Beats from the output queue: what leaves on tx next cycle
-    if (oq.beat_valid && oq.beat_sop) begin
-      if (reads[0].entry.poison) begin
+    // First beat of the last cycle, due on tx in this one. It leaves only if
+    // port_up was high in both cycles. Otherwise the cell was read before the
+    // fall and is discarded and counted, and its events come a cycle later.
+    if (first_pending) begin
+      if (first_entry.poison) begin
         expect_poison_event = 1'b1;
-      end else if (port_up) begin
-        tx_expect.push_back(reads[0].entry);
+      end else if (port_up && port_up_before) begin
+        tx_expect.push_back(first_entry);
         expect_tx_event = 1'b1;
-        expect_tx_class = reads[0].entry.tclass;
+        expect_tx_class = first_entry.tclass;
       end else begin
-        // Read before port_up fell, first beat after: discarded and counted
         expect_flush_event = 1'b1;
-        expect_flush_class = reads[0].entry.tclass;
+        expect_flush_class = first_entry.tclass;
+        if (port_up_before) begin
+          pin_cuts_seen++;
+        end
       end
+    end
+    first_pending = oq.beat_valid && oq.beat_sop;
+    if (first_pending) begin
+      first_entry = reads[0].entry;
     end
     if (oq.beat_valid && oq.beat_eop) begin
       void'(reads.pop_front());
@@ -435,8 +447,8 @@ module mcq_egress_sched_tb;
           fail("cell sent that was not expected");
         end
         tx_current = tx_expect.pop_front();
-        if (!port_up_before) begin
-          fail("cell started while the port was down");
+        if (!port_up) begin
+          fail("cell started while the port is down");
         end
         outstanding[tx_current.tclass]++;
         if (tx_current.poison) begin
@@ -981,6 +993,8 @@ module mcq_egress_sched_tb;
     credit_errors_seen = 0;
     poison_drops_seen = 0;
     flush_drops_seen = 0;
+    pin_cuts_seen = 0;
+    first_pending = 1'b0;
     port_up = 1'b0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       starts[c] = 0;
@@ -1018,7 +1032,11 @@ module mcq_egress_sched_tb;
     if (flush_drops_seen == 0) begin
       fail("no cell was cut by a port_up fall");
     end
-    $display("  cells discarded at a port_up fall %0d", flush_drops_seen);
+    if (pin_cuts_seen == 0) begin
+      fail("no first beat reached the pins in the cycle port_up fell");
+    end
+    $display("  cells discarded at a port_up fall %0d, %0d of them at the pins", flush_drops_seen,
+             pin_cuts_seen);
     $display("  cells sent %0d, poisoned cells dropped %0d, credit errors %0d", total,
              poison_drops_seen, credit_errors_seen);
     $display("  zero-load latency, cell_avail to first tx beat: %0d to %0d cycles", latency_min,
