@@ -50,6 +50,7 @@ rtl/sched/mcq_mcast_sched_grant.sv
 rtl/sched/mcq_mcast_sched_head.sv
 rtl/sched/mcq_mcast_sched.sv
 rtl/output/mcq_crossbar.sv
+rtl/output/mcq_crossbar_mux.sv
 rtl/output/mcq_egress_sched.sv
 rtl/output/mcq_output_queue.sv
 rtl/output/mcq_output_queue_readout.sv

@@ -37,6 +37,7 @@ module mcq_crossbar
     port_mask_t                                    hold_valid;
     port_t      [    NUM_PORTS-1:0]                hold_src;
     logic       [       BEAT_W-1:0]                hold_beat;
+    xbar_beat_t [    NUM_PORTS-1:0]                plane_beat;
 
     assign issue_hit = issue.valid && issue.plane == 1'(p);
 
@@ -90,31 +91,19 @@ module mcq_crossbar
     end
 
     // Output multiplexers
+    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_input
+      assign plane_beat[i] = readout_beat[i][p];
+    end
+
     for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
-      xbar_beat_t selected;
-      xbar_beat_t registered;
-      logic       registered_valid;
-
-      assign selected = readout_beat[hold_src[j]][p];
-
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          registered_valid <= 1'b0;
-        end else begin
-          registered_valid <= hold_valid[j] && selected.valid;
-        end
-      end
-
-      always_ff @(posedge clk) begin
-        if (hold_valid[j]) begin
-          registered <= selected;
-        end
-      end
-
-      always_comb begin
-        out_beat[j][p]       = registered;
-        out_beat[j][p].valid = registered_valid;
-      end
+      mcq_crossbar_mux u_mux (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .hold_valid  (hold_valid[j]),
+          .hold_src    (hold_src[j]),
+          .readout_beat(plane_beat),
+          .out_beat    (out_beat[j][p])
+      );
     end
   end
 

@@ -4,6 +4,7 @@ CROSSBAR_FILES := \
 	rtl/pkg/mcq_pkg.sv \
 	rtl/if/mcq_issue_if.sv \
 	rtl/if/mcq_beat_if.sv \
+	rtl/output/mcq_crossbar_mux.sv \
 	rtl/output/mcq_crossbar.sv \
 	rtl/output/mcq_crossbar_chk.sv \
 	rtl/output/mcq_crossbar_bind.sv \
