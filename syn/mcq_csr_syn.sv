@@ -28,11 +28,16 @@ module mcq_csr_syn
     input admission_events_t [NUM_PORTS-1:0] events_admission,
     input buffer_events_t    [NUM_PORTS-1:0] events_buffer,
     input oq_events_t        [NUM_PORTS-1:0] events_oq,
-    input egress_events_t    [NUM_PORTS-1:0] events_egress
+    input egress_events_t    [NUM_PORTS-1:0] events_egress,
+
+    output port_mask_t                 flush_request,
+    input  port_mask_t [NUM_PORTS-1:0] flush_buffer_done,
+    input  port_mask_t                 flush_oq_done
 );
 
   mcq_cfg_if cfg ();
   mcq_event_if events[NUM_PORTS] ();
+  mcq_flush_if flush[NUM_PORTS] ();
 
   assign cfg_glb     = cfg.glb;
   assign cfg_cls     = cfg.cls;
@@ -45,7 +50,13 @@ module mcq_csr_syn
     assign events[p].buffer    = events_buffer[p];
     assign events[p].oq        = events_oq[p];
     assign events[p].egress    = events_egress[p];
+
+    assign flush[p].buffer_done = flush_buffer_done[p];
+    assign flush[p].oq_done     = flush_oq_done[p];
   end
+
+  // Every port's instance carries the same request
+  assign flush_request = flush[0].request;
 
   mcq_csr u_csr (
       .clk       (clk),
@@ -63,7 +74,8 @@ module mcq_csr_syn
       .pslverr   (pslverr),
       .irq       (irq),
       .cfg       (cfg.csr),
-      .events    (events)
+      .events    (events),
+      .flush     (flush)
   );
 
 endmodule

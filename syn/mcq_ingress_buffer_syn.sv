@@ -48,6 +48,22 @@ module mcq_ingress_buffer_syn
     output logic inc_valid,
     output voq_t inc_voq,
 
+    output class_mask_t                   head_valid,
+    output ib_addr_t    [NUM_CLASSES-1:0] head_addr,
+    output port_mask_t  [NUM_CLASSES-1:0] head_fanout,
+    output port_mask_t  [NUM_CLASSES-1:0] order_block,
+    output port_mask_t  [NUM_CLASSES-1:0] order_single,
+    input  logic                          advance_valid,
+    input  class_t                        advance_class,
+    input  logic                          claim_valid,
+    input  class_t                        claim_class,
+    input  port_mask_t                    claim_outputs,
+    input  logic                          claim_first,
+    input  logic                          remove_valid,
+    input  class_t                        remove_class,
+    input  port_mask_t                    remove_outputs,
+    input  ib_addr_t                      issue_addr,
+
     output xbar_beat_t [1:0] readout_beat,
 
     output buffer_events_t events_buffer
@@ -58,6 +74,7 @@ module mcq_ingress_buffer_syn
   mcq_admit_if admit ();
   mcq_issue_if issue ();
   mcq_sched_count_if count ();
+  mcq_mcast_head_if mcast_head ();
   mcq_beat_if readout ();
   mcq_event_if events ();
 
@@ -102,22 +119,39 @@ module mcq_ingress_buffer_syn
   assign inc_valid                 = count.inc_valid;
   assign inc_voq                   = count.inc_voq;
 
+  assign head_valid                = mcast_head.head_valid;
+  assign head_addr                 = mcast_head.head_addr;
+  assign head_fanout               = mcast_head.head_fanout;
+  assign order_block               = mcast_head.order_block;
+  assign order_single              = mcast_head.order_single;
+  assign mcast_head.advance_valid  = advance_valid;
+  assign mcast_head.advance_class  = advance_class;
+  assign mcast_head.claim_valid    = claim_valid;
+  assign mcast_head.claim_class    = claim_class;
+  assign mcast_head.claim_outputs  = claim_outputs;
+  assign mcast_head.claim_first    = claim_first;
+  assign mcast_head.remove_valid   = remove_valid;
+  assign mcast_head.remove_class   = remove_class;
+  assign mcast_head.remove_outputs = remove_outputs;
+  assign mcast_head.issue_addr     = issue_addr;
+
   assign readout_beat              = readout.beat;
 
   assign events_buffer             = events.buffer;
 
   mcq_ingress_buffer u_ingress_buffer (
-      .clk    (clk),
-      .port_id(port_id),
-      .rst_n  (rst_n),
-      .phase  (phase),
-      .cfg    (cfg.unit),
-      .rx_cell(rx_cell.sink),
-      .admit  (admit.buffer),
-      .issue  (issue.sink),
-      .count  (count.buffer),
-      .readout(readout.src),
-      .events (events.buffer_unit)
+      .clk       (clk),
+      .port_id   (port_id),
+      .rst_n     (rst_n),
+      .phase     (phase),
+      .cfg       (cfg.unit),
+      .rx_cell   (rx_cell.sink),
+      .admit     (admit.buffer),
+      .issue     (issue.sink),
+      .count     (count.buffer),
+      .mcast_head(mcast_head.buffer),
+      .readout   (readout.src),
+      .events    (events.buffer_unit)
   );
 
 endmodule

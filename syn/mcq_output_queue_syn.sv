@@ -32,7 +32,10 @@ module mcq_output_queue_syn
     output class_t                   beat_class,
     output logic                     cell_poison,
 
-    output oq_events_t events_oq
+    output oq_events_t events_oq,
+
+    input  port_mask_t flush_request,
+    output logic       flush_done
 );
 
   mcq_cfg_if cfg ();
@@ -41,6 +44,7 @@ module mcq_output_queue_syn
   mcq_bp_if bp_link ();
   mcq_oq_egress_if egress ();
   mcq_event_if events ();
+  mcq_flush_if flush ();
 
   assign cfg.glb           = cfg_glb;
   assign cfg.cls           = cfg_cls;
@@ -69,6 +73,9 @@ module mcq_output_queue_syn
 
   assign events_oq         = events.oq;
 
+  assign flush.request     = flush_request;
+  assign flush_done        = flush.oq_done;
+
   mcq_output_queue u_output_queue (
       .clk    (clk),
       .port_id(port_id),
@@ -79,7 +86,8 @@ module mcq_output_queue_syn
       .xbar   (xbar.dst),
       .bp     (bp_link.oq),
       .egress (egress.oq),
-      .events (events.oq_unit)
+      .events (events.oq_unit),
+      .flush  (flush.oq)
   );
 
 endmodule

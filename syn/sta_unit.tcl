@@ -1,6 +1,6 @@
 # Setup timing of one synthesized unit at the ASAP7 slow corner (times in ps).
 # Environment: SYN_TOP, SYN_UNIT, SYN_OUT, SYN_LIB_DIR, SYN_MACRO_LIBS,
-# SYN_CLOCK_PS and SYN_STATIC_INPUTS.
+# SYN_CLOCK_PS, SYN_STATIC_INPUTS and SYN_ABSTRACT.
 
 set top $::env(SYN_TOP)
 set unit $::env(SYN_UNIT)
@@ -19,7 +19,27 @@ foreach lib [list \
 foreach lib $::env(SYN_MACRO_LIBS) {
   read_liberty $lib_dir/$lib
 }
-read_verilog $out/netlist.v
+# Kept blocks listed in SYN_ABSTRACT are read as the timing models that
+# syn/sta_model.tcl wrote, and the unit's own netlist around them
+set abstract {}
+if {[info exists ::env(SYN_ABSTRACT)]} {
+  set abstract $::env(SYN_ABSTRACT)
+}
+set block_cells [dict create]
+set block_flops [dict create]
+foreach module $abstract {
+  read_liberty $out/$module.lib
+  set count [open $out/$module.count r]
+  set fields [split [string trim [read $count]]]
+  close $count
+  dict set block_cells $module [lindex $fields 1]
+  dict set block_flops $module [lindex $fields 3]
+}
+if {[llength $abstract] > 0} {
+  read_verilog $out/top_netlist.v
+} else {
+  read_verilog $out/netlist.v
+}
 link_design $top
 
 # Every data port gets 20 % of the period outside the unit, as the maximum
@@ -61,8 +81,13 @@ foreach cell [get_cells -hierarchical *] {
   if {[get_property $cell is_hierarchical]} {
     continue
   }
-  incr cells
   set ref [get_property $cell ref_name]
+  if {[dict exists $block_cells $ref]} {
+    incr cells [dict get $block_cells $ref]
+    incr flops [dict get $block_flops $ref]
+    continue
+  }
+  incr cells
   if {[string match DFF* $ref] || [string match ASYNC_DFF* $ref]} {
     incr flops
   } elseif {[string match fake* $ref]} {
@@ -85,9 +110,12 @@ report_checks -path_delay max -format full_clock_expanded -digits 1 \
 report_tns -digits 1 >> $out/timing.rpt
 report_check_types -max_slew -max_capacitance -violators >> $out/timing.rpt
 
-# Logic between each port and the nearest flop, per bus. A port with at most
-# 150 ps (a clock-to-output and a buffer or two) is counted as registered, so
-# the unit on the other side of it has the whole period less its own share.
+# Logic between each port and the nearest flop, per bus, from the worst slack
+# through the bus: an input's figure is the period less its external delay
+# and slack, and so includes the setup of the capturing flop or the internal
+# delay of a block model. A port with at most 150 ps (a clock-to-output and a
+# buffer or two) is counted as registered, so the unit on the other side of
+# it has the whole period less its own share.
 set buses {}
 foreach port [concat [all_inputs] [all_outputs]] {
   set name [regsub {\[[0-9]+\]$} [get_full_name $port] {}]
@@ -103,21 +131,33 @@ foreach name [lsort $buses] {
     set ports [get_ports "$name\\\[*\\\]"]
   }
   set direction [get_property [lindex $ports 0] direction]
-  if {$direction eq "input"} {
-    set paths [find_timing_paths -from $ports -path_delay max -group_path_count 1]
-  } else {
-    set paths [find_timing_paths -to $ports -path_delay max -group_path_count 1]
+  # Ports that reach no flop and no output still report a slack, so we take
+  # the worst port that has a timing path
+  set ranked {}
+  foreach port $ports {
+    set slack [get_property $port slack_max]
+    if {$slack ne "" && abs($slack) < 1e20} {
+      lappend ranked [list $slack $port]
+    }
   }
-  if {[llength $paths] == 0} {
+  set bus_slack {}
+  foreach entry [lsort -real -index 0 $ranked] {
+    set port [lindex $entry 1]
+    if {$direction eq "input"} {
+      set paths [find_timing_paths -from $port -path_delay max -group_path_count 1]
+    } else {
+      set paths [find_timing_paths -to $port -path_delay max -group_path_count 1]
+    }
+    if {[llength $paths] > 0} {
+      set bus_slack [lindex $entry 0]
+      break
+    }
+  }
+  if {$bus_slack eq ""} {
     puts $boundary [format "%-28s %-6s %10s %s" $name $direction - unconstrained]
     continue
   }
-  set arrival [get_property [lindex [get_property [lindex $paths 0] points] end] arrival]
-  if {$direction eq "input"} {
-    set logic [expr {$arrival - $io_delay}]
-  } else {
-    set logic $arrival
-  }
+  set logic [expr {$period - $io_delay - $bus_slack}]
   set kind [expr {$logic <= 150.0 ? "registered" : "logic"}]
   puts $boundary [format "%-28s %-6s %10.1f %s" $name $direction $logic $kind]
 }

@@ -4,7 +4,7 @@
 # make synth-<unit>, and SYNTH_UNITS picks a subset for the summary.
 
 SYNTH_ALL_UNITS := mcq_ingress_port mcq_admission mcq_ingress_buffer mcq_request_agg \
-	mcq_match_engine mcq_crossbar mcq_output_queue mcq_egress_sched mcq_csr
+	mcq_match_engine mcq_mcast_sched mcq_crossbar mcq_output_queue mcq_egress_sched mcq_csr
 SYNTH_UNITS ?= $(SYNTH_ALL_UNITS)
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_CLOCK_PS := 2353
@@ -28,6 +28,12 @@ synth_unit_files = $(SYNTH_RTL_FILES) syn/$(1)_syn.sv
 
 # Modules repeated across an array, synthesized once and kept as blocks
 SYNTH_KEEP_mcq_request_agg := mcq_request_agg_row
+SYNTH_KEEP_mcq_mcast_sched := mcq_mcast_sched_head
+SYNTH_KEEP_mcq_crossbar := mcq_crossbar_mux
+
+# Kept blocks timed as Liberty models of themselves. The 32-port crossbar has
+# about two million gates, more than OpenSTA reads in the memory we have.
+SYNTH_ABSTRACT_mcq_crossbar := mcq_crossbar_mux
 
 # Inputs that are constant in the switch top and not timed: the port number
 # of a per-port unit is tied off at its instance
@@ -60,7 +66,8 @@ $(SYNTH_DIR)/lib:
 
 # One netlist, timing report and summary line per unit
 define synth_unit_rule
-$(SYNTH_DIR)/$(1)/timing.rpt: $(call synth_unit_files,$(1)) syn/synth_unit.tcl syn/sta_unit.tcl syn/abc.script \
+$(SYNTH_DIR)/$(1)/timing.rpt: $(call synth_unit_files,$(1)) syn/synth_unit.tcl syn/sta_unit.tcl syn/sta_model.tcl \
+		syn/abc.script \
 		$(addprefix $(SYNTH_DIR)/lib/,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS))
 	@test -f syn/$(1)_syn.sv -a -n "$(wildcard rtl/*/$(1).sv)" || \
 	  { echo "FAIL synth: sources of $(1) missing"; exit 1; }
@@ -72,7 +79,14 @@ $(SYNTH_DIR)/$(1)/timing.rpt: $(call synth_unit_files,$(1)) syn/synth_unit.tcl s
 	  SYN_LIB_DIR=$(SYNTH_DIR)/lib SYN_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" SYN_CLOCK_PS=$(SYNTH_CLOCK_PS) \
 	  SYN_ABC_SCRIPT=syn/abc.script \
 	  yosys -q -l $(SYNTH_DIR)/$(1)/yosys.log -c syn/synth_unit.tcl
-	TMPDIR=/tmp SYN_TOP=$(1)_syn SYN_UNIT=$(1) SYN_OUT=$(SYNTH_DIR)/$(1) \
+	for module in $(SYNTH_ABSTRACT_$(1)); do \
+	  TMPDIR=/tmp SYN_MODULE=$$$$module SYN_OUT=$(SYNTH_DIR)/$(1) SYN_LIB_DIR=$(SYNTH_DIR)/lib \
+	    SYN_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" SYN_CLOCK_PS=$(SYNTH_CLOCK_PS) \
+	    sta -no_init -no_splash -exit syn/sta_model.tcl > $(SYNTH_DIR)/$(1)/sta_$$$$module.log 2>&1; \
+	  grep -q "^$$$$module model cells [0-9]* flops [0-9]*$$$$" $(SYNTH_DIR)/$(1)/sta_$$$$module.log || \
+	    { echo "FAIL synth: no timing model of $$$$module, log in $(SYNTH_DIR)/$(1)/sta_$$$$module.log"; exit 1; }; \
+	done
+	TMPDIR=/tmp SYN_TOP=$(1)_syn SYN_UNIT=$(1) SYN_OUT=$(SYNTH_DIR)/$(1) SYN_ABSTRACT="$(SYNTH_ABSTRACT_$(1))" \
 	  SYN_LIB_DIR=$(SYNTH_DIR)/lib SYN_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" SYN_CLOCK_PS=$(SYNTH_CLOCK_PS) \
 	  SYN_STATIC_INPUTS="$(SYNTH_STATIC_INPUTS)" \
 	  sta -no_init -no_splash -exit syn/sta_unit.tcl > $(SYNTH_DIR)/$(1)/sta.log 2>&1

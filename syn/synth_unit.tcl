@@ -110,5 +110,10 @@ foreach file $netlists {
         $text $module text
   }
   puts $netlist $text
+  if {$file eq "$out/$top.v"} {
+    set top_only [open $out/top_netlist.v w]
+    puts $top_only $text
+    close $top_only
+  }
 }
 close $netlist
