@@ -28,7 +28,6 @@ synth_unit_files = $(SYNTH_RTL_FILES) syn/$(1)_syn.sv
 
 # Modules repeated across an array, synthesized once and kept as blocks
 SYNTH_KEEP_mcq_request_agg := mcq_request_agg_row
-SYNTH_KEEP_mcq_mcast_sched := mcq_mcast_sched_head
 SYNTH_KEEP_mcq_crossbar := mcq_crossbar_mux
 
 # Kept blocks timed as Liberty models of themselves. The 32-port crossbar has
