@@ -176,11 +176,11 @@ in `dv/top/README.rst`.
   line rate, not near line rate (`review_mcast_alternate`). The earliest claim
   of a multicast head behind an older unicast match is the late fill of the
   next matching, and the next unicast cell then waits for that claim.
-- `resets8` and `resets8_mcast`: under `preset_n`, an output starts a cell
-  in the cycle its `port_up` falls while cells are still queued. `resets8`
-  passed before port disable and multicast were merged and fails since, so
-  this is a regression. Its 32-port form `resets` is listed as failing too
-  and was not run on the merged design.
+- The 32-port reset test `resets` was not run after the egress fix that
+  makes `resets8` and `resets8_mcast` pass, and stays listed as failing until
+  a run shows it. The egress now gates a cell start with the `port_up` of its
+  own cycle, so a cell whose first beat meets the fall is dropped at the pins
+  and counted in `FLUSH_DROPS`.
 - Not yet run on the merged design at 32 ports: `review_three_single_cells`
   (and its starter form), `review_mcast_order`, `mcast_mix_1c_32p`,
   `mcast_mix_8c_32p`, and the starter forms of the shortened performance
