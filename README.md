@@ -131,11 +131,16 @@ on a quiet machine was not measured for this release (see Known issues).
 | Pacing at 25, 100, 200 Gb/s | configured rate | 24.99, 100.02, 200.01 Gb/s | `test` (`pacing`) |
 | Simulation speed of the 32-port model | none | about 430 cycles per CPU second (before multicast) | `test` (`sim_speed`) |
 
-Unit synthesis at 32 ports, ASAP7 RVT slow corner, 2.353 ns, before layout,
-with 20 % of the period as input and output delay on unit ports (`make
-synth`). The top is timed unit by unit. Its unit boundaries are registered on
-at least one side, with at most about 115 ps of logic on the driving side,
-except a few paths listed in Known issues.
+Unit synthesis, ASAP7 RVT slow corner, 2.353 ns, before layout, with 20 % of
+the period as input and output delay on unit ports. The top is timed unit by
+unit. `syn/README.rst` lists which unit ports are registered on each side and
+the links with logic on both sides, with their figures.
+
+The 32-port figures (`make synth`) are from the last full-size runs. The
+input-buffer row predates the multicast and order logic, the output-queue and
+CSR rows predate the port-disable flush, and the engine and request
+aggregation rows predate this release's scheduler changes. The crossbar and
+the multicast scheduler have no 32-port figure.
 
 | Unit | Worst setup slack | Cells | Flops | RAM macros |
 | --- | --- | --- | --- | --- |
@@ -148,9 +153,20 @@ except a few paths listed in Known issues.
 | `mcq_match_engine` | +576 ps (before the live holds and the starter) | 502,681 | | |
 | `mcq_request_agg` | +413 ps (before the live holds) | 832,629 | | |
 
-The input-buffer row predates the multicast and order logic, and the engine
-and request aggregation rows predate this release's scheduler changes. The
-crossbar and the multicast scheduler have no full-size figure yet.
+The same flow on this release at 8 ports (`make synth SYNTH_PORTS=8`), which
+is not a substitute for the 32-port figures. The crossbar's figure is timed
+with its output multiplexer as a timing model (`syn/README.rst`).
+
+| Unit | Worst setup slack | Cells | Flops | RAM macros |
+| --- | --- | --- | --- | --- |
+| `mcq_ingress_port` | +1607 ps | 3,399 | 1,118 | 0 |
+| `mcq_admission` | +836 ps | 3,513 | 364 | 0 |
+| `mcq_ingress_buffer` | +653 ps | 73,677 | 9,096 | 72 |
+| `mcq_mcast_sched` | +242 ps | 33,503 | 4,223 | 0 |
+| `mcq_crossbar` | +1668 ps | 116,532 | 8,586 | 0 |
+| `mcq_output_queue` | +988 ps | 49,005 | 7,238 | 12 |
+| `mcq_egress_sched` | +907 ps | 7,017 | 1,249 | 0 |
+| `mcq_csr` | +742 ps | 34,254 | 6,995 | 6 |
 
 CI runs the queue and throughput targets in shortened form only: two queue
 points (N = 8 at λ = 0.8 and N = 32 at λ = 0.9), the three throughput
@@ -192,11 +208,16 @@ in `dv/top/README.rst`.
 - Timing: the engine and request aggregation were not synthesized again
   after the live holds and the starter (request aggregation grew to about
   1.17 million cells, whose timing run ran out of memory). The crossbar, the
-  multicast scheduler (an 8-port run gave +322 ps) and the input buffer with
-  its order logic (about 14,000 flops per input, above the architecture's
-  8,000) have no 32-port figure. Unchecked boundary paths: `rx_credit_valid`
-  leaves admission after about 707 ps of logic, and the issue path from the
-  engine into the buffers, crossbar and output queues has no report.
+  multicast scheduler and the input buffer with its order logic (about
+  14,000 flops per input, above the architecture's 8,000) have 8-port
+  figures only, and the output queue and CSR have no 32-port figure with the
+  port-disable flush. Two links between units have logic on both sides
+  (`syn/README.rst`): the multicast scheduler passes the engine's registered
+  request through its grant logic (1,170 ps at 8 ports) and the engine takes
+  the claims in the same cycle, and the input buffer's free path into
+  admission takes about 2,000 ps of the 2,353 ps period at 8 ports.
+  `rx_credit_valid`, `tx_valid`, `tx_sop` and `tx_eop` are gated with
+  `port_up` after its flop in the CSR (up to 508 ps in admission).
 - Formal (`make formal`): matching validity and maximality and the
   one-cell-VOQ property are proved only to bounded depths (21 and 19 cycles)
   and were run on the engine before the live holds, whose maximality is
