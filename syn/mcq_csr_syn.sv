@@ -45,11 +45,11 @@ module mcq_csr_syn
   assign cfg_port_up = cfg.port_up;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assign events[p].ingress   = events_ingress[p];
-    assign events[p].admission = events_admission[p];
-    assign events[p].buffer    = events_buffer[p];
-    assign events[p].oq        = events_oq[p];
-    assign events[p].egress    = events_egress[p];
+    assign events[p].ingress    = events_ingress[p];
+    assign events[p].admission  = events_admission[p];
+    assign events[p].buffer     = events_buffer[p];
+    assign events[p].oq         = events_oq[p];
+    assign events[p].egress     = events_egress[p];
 
     assign flush[p].buffer_done = flush_buffer_done[p];
     assign flush[p].oq_done     = flush_oq_done[p];

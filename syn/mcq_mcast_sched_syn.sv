@@ -56,10 +56,10 @@ module mcq_mcast_sched_syn
   mcq_mcast_if mcast ();
   mcq_mcast_head_if head[NUM_PORTS] ();
 
-  assign cfg.glb              = cfg_glb;
-  assign cfg.cls              = cfg_cls;
-  assign cfg.port             = cfg_port;
-  assign cfg.port_up          = cfg_port_up;
+  assign cfg.glb                = cfg_glb;
+  assign cfg.cls                = cfg_cls;
+  assign cfg.port               = cfg_port;
+  assign cfg.port_up            = cfg_port_up;
 
   assign mcast.early_valid      = early_valid;
   assign mcast.early_slot       = early_slot;
