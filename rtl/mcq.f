@@ -42,6 +42,7 @@ rtl/sched/mcq_match_issue.sv
 rtl/sched/mcq_match_iter.sv
 rtl/sched/mcq_match_state.sv
 rtl/sched/mcq_match_store.sv
+rtl/sched/mcq_match_starter.sv
 rtl/sched/mcq_request_agg.sv
 rtl/sched/mcq_request_agg_pair.sv
 rtl/sched/mcq_request_agg_row.sv

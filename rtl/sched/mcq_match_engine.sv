@@ -41,11 +41,6 @@ module mcq_match_engine
   // Live mask lanes, one per pair of offsets from the starter to the load
   localparam int unsigned MASK_LANES = (OFFSET_LOAD - OFFSET_START) / 2 + 1;
 
-  // Queue-proportional starter: prefix sums of the requested counts along
-  // each row, and an 8-bit random draw per input scaled by the row total
-  localparam int unsigned PREFIX_W = SCHED_COUNT_W + PORT_W;
-  localparam int unsigned DRAW_W = 8;
-  localparam int unsigned LFSR_W = 16;
   localparam int unsigned MASK_LANE_W = (MASK_LANES > 1) ? $clog2(MASK_LANES) : 1;
 
   // The issue phase must follow from the snapshot phase, early allocation and
@@ -65,102 +60,92 @@ module mcq_match_engine
   end
 
   // Snapshots and the stage pipeline
-  logic                                                            take;
-  logic         [    NUMBER_W-1:0]                                 number;
-  logic         [      ITER_W-1:0]                                 budget;
-  logic         [ MATCH_LATENCY:1]                                 stage_valid;
-  logic         [ MATCH_LATENCY:1][   NUMBER_W-1:0]                stage_number;
-  logic         [   OFFSET_LOAD:1][     ITER_W-1:0]                stage_budget;
-  logic         [  OFFSET_START:1]                                 stage_qps;
+  logic                                                          take;
+  logic       [    NUMBER_W-1:0]                                 number;
+  logic       [      ITER_W-1:0]                                 budget;
+  logic       [ MATCH_LATENCY:1]                                 stage_valid;
+  logic       [ MATCH_LATENCY:1][   NUMBER_W-1:0]                stage_number;
+  logic       [   OFFSET_LOAD:1][     ITER_W-1:0]                stage_budget;
+  logic       [  OFFSET_START:1]                                 stage_qps;
 
   // Snapshot by output, [output][input], and its level bit planes
-  port_mask_t   [   NUM_PORTS-1:0]                                 column;
-  port_mask_t   [   NUM_PORTS-1:0][    LEVEL_W-1:0]                column_level_bit;
-  port_mask_t   [   NUM_PORTS-1:0]                                 column_thin;
+  port_mask_t [   NUM_PORTS-1:0]                                 column;
+  port_mask_t [   NUM_PORTS-1:0][    LEVEL_W-1:0]                column_level_bit;
+  port_mask_t [   NUM_PORTS-1:0]                                 column_thin;
 
   // Early summary of the unicast requests per output
-  port_mask_t                                                      summary_request;
-  level_t       [   NUM_PORTS-1:0]                                 summary_level;
-  port_mask_t                                                      early_request;
-  level_t       [   NUM_PORTS-1:0]                                 early_level;
+  port_mask_t                                                    summary_request;
+  level_t     [   NUM_PORTS-1:0]                                 summary_level;
+  port_mask_t                                                    early_request;
+  level_t     [   NUM_PORTS-1:0]                                 early_level;
 
   // Bank schedule
-  logic         [       BANKS-1:0]                                 grant_active;
-  logic         [       BANKS-1:0]                                 grant_first;
-  logic         [       BANKS-1:0][MASK_LANE_W-1:0]                grant_lane;
-  logic         [       BANKS-1:0][    INDEX_W-1:0]                grant_index;
-  logic         [       BANKS-1:0]                                 accept_active;
-  logic         [       BANKS-1:0]                                 accept_first;
-  logic         [       BANKS-1:0][    INDEX_W-1:0]                accept_index;
-  logic         [       BANKS-1:0]                                 complete_active;
-  logic         [       BANKS-1:0][    BLOCK_W-1:0]                complete_block;
-  logic         [       BANKS-1:0][    INDEX_W-1:0]                complete_index;
+  logic       [       BANKS-1:0]                                 grant_active;
+  logic       [       BANKS-1:0]                                 grant_first;
+  logic       [       BANKS-1:0][MASK_LANE_W-1:0]                grant_lane;
+  logic       [       BANKS-1:0][    INDEX_W-1:0]                grant_index;
+  logic       [       BANKS-1:0]                                 accept_active;
+  logic       [       BANKS-1:0]                                 accept_first;
+  logic       [       BANKS-1:0][    INDEX_W-1:0]                accept_index;
+  logic       [       BANKS-1:0]                                 complete_active;
+  logic       [       BANKS-1:0][    BLOCK_W-1:0]                complete_block;
+  logic       [       BANKS-1:0][    INDEX_W-1:0]                complete_index;
 
   // Store reads
-  logic         [MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] slot_req;
-  port_mask_t   [       BANKS-1:0][  NUM_PORTS-1:0]                grant_req;
-  port_mask_t   [       BANKS-1:0][  NUM_PORTS-1:0][  LEVEL_W-1:0] grant_level_bit;
-  logic         [       BANKS-1:0]                                 grant_copy;
-  port_mask_t   [       BANKS-1:0][  NUM_PORTS-1:0]                grant_open;
-  logic         [   NUM_PORTS-1:0][  NUM_PORTS-1:0]                load_req;
-  logic         [   NUM_PORTS-1:0][  NUM_PORTS-1:0]                load_block;
-  logic         [   NUM_PORTS-1:0][  NUM_PORTS-1:0]                load_open;
-  class_t       [   NUM_PORTS-1:0][  NUM_PORTS-1:0]                issue_class;
+  logic       [MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] slot_req;
+  port_mask_t [       BANKS-1:0][  NUM_PORTS-1:0]                grant_req;
+  port_mask_t [       BANKS-1:0][  NUM_PORTS-1:0][  LEVEL_W-1:0] grant_level_bit;
+  logic       [       BANKS-1:0]                                 grant_copy;
+  port_mask_t [       BANKS-1:0][  NUM_PORTS-1:0]                grant_open;
+  logic       [   NUM_PORTS-1:0][  NUM_PORTS-1:0]                load_req;
+  logic       [   NUM_PORTS-1:0][  NUM_PORTS-1:0]                load_block;
+  logic       [   NUM_PORTS-1:0][  NUM_PORTS-1:0]                load_open;
+  class_t     [   NUM_PORTS-1:0][  NUM_PORTS-1:0]                issue_class;
 
   // State views and writes
-  port_mask_t   [       BANKS-1:0]                                 grant_in_matched;
-  port_mask_t   [       BANKS-1:0]                                 grant_out_matched;
-  port_mask_t   [       BANKS-1:0]                                 accept_out_matched;
-  port_mask_t   [       BANKS-1:0]                                 accept_in_set;
-  port_t        [       BANKS-1:0][  NUM_PORTS-1:0]                accept_in_dest;
-  port_mask_t   [       BANKS-1:0]                                 accept_out_set;
-  port_mask_t   [       BANKS-1:0]                                 complete_in_matched;
-  port_mask_t   [       BANKS-1:0]                                 complete_out_matched;
-  port_mask_t   [       BANKS-1:0]                                 complete_in_set;
-  port_t        [       BANKS-1:0][  NUM_PORTS-1:0]                complete_in_dest;
-  port_mask_t   [       BANKS-1:0]                                 complete_out_set;
-  port_mask_t                                                      issue_uc_valid;
-  port_t        [   NUM_PORTS-1:0]                                 issue_uc_dest;
-  port_mask_t                                                      issue_mc_busy;
-  port_mask_t                                                      issue_mc_claim;
-  port_t        [   NUM_PORTS-1:0]                                 issue_mc_src;
-  class_t       [   NUM_PORTS-1:0]                                 issue_mc_class;
+  port_mask_t [       BANKS-1:0]                                 grant_in_matched;
+  port_mask_t [       BANKS-1:0]                                 grant_out_matched;
+  port_mask_t [       BANKS-1:0]                                 accept_out_matched;
+  port_mask_t [       BANKS-1:0]                                 accept_in_set;
+  port_t      [       BANKS-1:0][  NUM_PORTS-1:0]                accept_in_dest;
+  port_mask_t [       BANKS-1:0]                                 accept_out_set;
+  port_mask_t [       BANKS-1:0]                                 complete_in_matched;
+  port_mask_t [       BANKS-1:0]                                 complete_out_matched;
+  port_mask_t [       BANKS-1:0]                                 complete_in_set;
+  port_t      [       BANKS-1:0][  NUM_PORTS-1:0]                complete_in_dest;
+  port_mask_t [       BANKS-1:0]                                 complete_out_set;
+  port_mask_t                                                    issue_uc_valid;
+  port_t      [   NUM_PORTS-1:0]                                 issue_uc_dest;
+  port_mask_t                                                    issue_mc_busy;
+  port_mask_t                                                    issue_mc_claim;
+  port_t      [   NUM_PORTS-1:0]                                 issue_mc_src;
+  class_t     [   NUM_PORTS-1:0]                                 issue_mc_class;
 
   // Round-robin pointers and their moves
-  port_t        [   NUM_PORTS-1:0]                                 grant_ptr;
-  port_t        [   NUM_PORTS-1:0]                                 accept_ptr;
-  port_mask_t   [       BANKS-1:0]                                 grant_ptr_write;
-  port_t        [       BANKS-1:0][  NUM_PORTS-1:0]                grant_ptr_next;
-  port_mask_t   [       BANKS-1:0]                                 accept_ptr_write;
-  port_t        [       BANKS-1:0][  NUM_PORTS-1:0]                accept_ptr_next;
+  port_t      [   NUM_PORTS-1:0]                                 grant_ptr;
+  port_t      [   NUM_PORTS-1:0]                                 accept_ptr;
+  port_mask_t [       BANKS-1:0]                                 grant_ptr_write;
+  port_t      [       BANKS-1:0][  NUM_PORTS-1:0]                grant_ptr_next;
+  port_mask_t [       BANKS-1:0]                                 accept_ptr_write;
+  port_t      [       BANKS-1:0][  NUM_PORTS-1:0]                accept_ptr_next;
 
   // Starter
-  logic         [   NUM_PORTS-1:0][     LFSR_W-1:0]                lfsr;
-  logic         [   NUM_PORTS-1:0][  NUM_PORTS-1:0][ PREFIX_W-1:0] prefix;
-  logic         [   NUM_PORTS-1:0][  NUM_PORTS-1:0][ PREFIX_W-1:0] start_prefix;
-  logic         [   NUM_PORTS-1:0][     DRAW_W-1:0]                start_draw;
-  sched_count_t [   NUM_PORTS-1:0][  NUM_PORTS-1:0]                start_count;
-  port_mask_t   [   NUM_PORTS-1:0]                                 proposal;
-  port_mask_t   [   NUM_PORTS-1:0]                                 start_proposal;
-  port_t        [   NUM_PORTS-1:0]                                 start_ptr;
-  logic                                                            start_active;
-  port_mask_t                                                      start_in_set;
-  port_t        [   NUM_PORTS-1:0]                                 start_in_dest;
-  port_mask_t                                                      start_out_set;
-  port_mask_t   [   NUM_PORTS-1:0]                                 start_pick;
-  port_t        [   NUM_PORTS-1:0]                                 start_out_src;
-  port_mask_t                                                      start_in_matched;
-  port_mask_t                                                      start_out_matched;
+  logic                                                          start_active;
+  port_mask_t                                                    start_in_set;
+  port_t      [   NUM_PORTS-1:0]                                 start_in_dest;
+  port_mask_t                                                    start_out_set;
+  port_mask_t                                                    start_in_matched;
+  port_mask_t                                                    start_out_matched;
 
   // Live masks
-  logic         [  MASK_LANES-1:0][ INFLIGHT_W-1:0]                lane_slot;
-  port_mask_t   [  MASK_LANES-1:0][  NUM_PORTS-1:0]                lane_thin;
-  port_mask_t   [  MASK_LANES-1:0][  NUM_PORTS-1:0]                lane_block;
-  logic         [MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] slot_hold;
+  logic       [  MASK_LANES-1:0][ INFLIGHT_W-1:0]                lane_slot;
+  port_mask_t [  MASK_LANES-1:0][  NUM_PORTS-1:0]                lane_thin;
+  port_mask_t [  MASK_LANES-1:0][  NUM_PORTS-1:0]                lane_block;
+  logic       [MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] slot_hold;
 
   // Late fill request
-  port_mask_t                                                      late_in_free;
-  port_mask_t                                                      late_out_free;
+  port_mask_t                                                    late_in_free;
+  port_mask_t                                                    late_out_free;
 
   // Every even phase starts a matching number, with or without a snapshot, so
   // a skipped snapshot leaves its slot empty and the planes stay in step.
@@ -404,166 +389,25 @@ module mcq_match_engine
   end
 
   // Starter. Round-robin mode starts the iterations from an empty unicast
-  // matching. In queue-proportional mode each input draws one requested
-  // output with a probability proportional to its count: the prefix sums of
-  // the counts along the row are taken in the snapshot cycle, the draw scaled
-  // by the row total and compared with them in the next, and each output
-  // accepts the proposal with the largest count, by a pointer of its own, in
-  // the starter cycle. A proposal is always a request of the snapshot, and it
-  // is dropped where early allocation took its input or output or the live
-  // mask blocks it. The mode is kept per matching from its snapshot.
-  function automatic logic [LFSR_W-1:0] lfsr_seed(int unsigned i);
-    logic [LFSR_W-1:0] seed;
-    seed = LFSR_W'(16'hACE1 ^ (i * 16'h3B5));
-    return (seed == '0) ? LFSR_W'(1) : seed;
-  endfunction
-
-  function automatic logic [LFSR_W-1:0] lfsr_next(logic [LFSR_W-1:0] value);
-    logic [LFSR_W-1:0] result;
-    result = value;
-    for (int unsigned s = 0; s < DRAW_W; s++) begin
-      result = {result[LFSR_W-2:0], result[15] ^ result[13] ^ result[12] ^ result[10]};
-    end
-    return result;
-  endfunction
-
-  // Prefix sums by doubling
-  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_prefix
-    always_comb begin
-      logic [NUM_PORTS-1:0][PREFIX_W-1:0] sum;
-      for (int unsigned j = 0; j < NUM_PORTS; j++) begin
-        sum[j] = snapshot.req[i][j] ? PREFIX_W'(snapshot.req_count[i][j]) : '0;
-      end
-      for (int unsigned d = 1; d < NUM_PORTS; d = d * 2) begin
-        for (int unsigned j = NUM_PORTS - 1; j >= d; j--) begin
-          sum[j] = sum[j] + sum[j-d];
-        end
-      end
-      prefix[i] = sum;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-        lfsr[i] <= lfsr_seed(i);
-      end
-    end else if (take) begin
-      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-        lfsr[i] <= lfsr_next(lfsr[i]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take) begin
-      start_prefix <= prefix;
-      start_count  <= snapshot.req_count;
-      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-        start_draw[i] <= lfsr[i][DRAW_W-1:0];
-      end
-    end
-  end
-
-  // Draw: the first output whose prefix sum exceeds the scaled draw
-  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_draw
-    logic       [DRAW_W+PREFIX_W-1:0] scaled;
-    logic       [       PREFIX_W-1:0] target;
-    port_mask_t                       above;
-
-    assign scaled = (DRAW_W + PREFIX_W)'(start_draw[i]) *
-        (DRAW_W + PREFIX_W)'(start_prefix[i][NUM_PORTS-1]);
-    assign target = PREFIX_W'(scaled >> DRAW_W);
-
-    for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
-      assign above[j] = start_prefix[i][j] > target;
-    end
-
-    assign proposal[i] = above & ~(above << 1);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      start_proposal <= '0;
-    end else begin
-      start_proposal <= stage_valid[OFFSET_EARLY] ? proposal : '0;
-    end
-  end
-
-  // Acceptance, one filter and pointer per output
+  // matching, and queue-proportional mode from the starter's proposals. The
+  // mode is kept per matching from its snapshot.
   assign start_active = stage_valid[OFFSET_START] && stage_qps[OFFSET_START];
 
-  for (genvar j = 0; j < NUM_PORTS; j++) begin : g_start
-    port_mask_t                     offers;
-    port_mask_t [SCHED_COUNT_W-1:0] count_bit;
-    port_mask_t [  SCHED_COUNT_W:0] longest;
-    port_mask_t                     pick;
-
-    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_input
-      assign offers[i] = start_active && start_proposal[i][j] && !start_in_matched[i] &&
-          !start_out_matched[j] && !lane_block[0][j][i];
-      for (genvar b = 0; b < SCHED_COUNT_W; b++) begin : g_bit
-        assign count_bit[b][i] = start_count[i][j][b];
-      end
-    end
-
-    // Keep the offers with the largest count, bit by bit from the top
-    always_comb begin
-      longest[SCHED_COUNT_W] = offers;
-      for (int b = SCHED_COUNT_W - 1; b >= 0; b--) begin
-        longest[b] = ((longest[b+1] & count_bit[b]) != '0) ? (longest[b+1] & count_bit[b]) :
-            longest[b+1];
-      end
-    end
-
-    mcq_rr_pick #(
-        .N(NUM_PORTS)
-    ) u_pick (
-        .req  (longest[0]),
-        .ptr  (start_ptr[j]),
-        .grant(pick)
-    );
-
-    assign start_pick[j]    = pick;
-    assign start_out_set[j] = pick != '0;
-
-    always_comb begin
-      start_out_src[j] = '0;
-      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-        start_out_src[j] = start_out_src[j] | ({PORT_W{pick[i]}} & port_t'(i));
-      end
-    end
-  end
-
-  // An input proposes to one output, so at most one accepts it
-  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_start_input
-    port_mask_t accepted;
-
-    for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
-      assign accepted[j] = start_pick[j][i];
-    end
-
-    assign start_in_set[i] = accepted != '0;
-
-    always_comb begin
-      start_in_dest[i] = '0;
-      for (int unsigned j = 0; j < NUM_PORTS; j++) begin
-        start_in_dest[i] = start_in_dest[i] | ({PORT_W{start_proposal[i][j]}} & port_t'(j));
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      start_ptr <= '0;
-    end else begin
-      for (int unsigned j = 0; j < NUM_PORTS; j++) begin
-        if (start_out_set[j]) begin
-          start_ptr[j] <= start_out_src[j] + 1'b1;
-        end
-      end
-    end
-  end
+  mcq_match_starter u_starter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .take       (take),
+      .req        (snapshot.req),
+      .req_count  (snapshot.req_count),
+      .propose    (stage_valid[OFFSET_EARLY]),
+      .active     (start_active),
+      .in_matched (start_in_matched),
+      .out_matched(start_out_matched),
+      .block      (lane_block[0]),
+      .in_set     (start_in_set),
+      .in_dest    (start_in_dest),
+      .out_set    (start_out_set)
+  );
 
   // Iterations
   for (genvar b = 0; b < BANKS; b++) begin : g_iter
