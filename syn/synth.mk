@@ -28,6 +28,9 @@ synth_unit_files = $(SYNTH_RTL_FILES) syn/$(1)_syn.sv
 
 # Modules repeated across an array, synthesized once and kept as blocks
 SYNTH_KEEP_mcq_request_agg := mcq_request_agg_row
+# Engine blocks whose parameters are all local, so each can be synthesized on
+# its own. The slot state takes offsets from the engine and stays flat.
+SYNTH_KEEP_mcq_match_engine := mcq_match_iter mcq_match_complete mcq_match_store mcq_match_starter
 
 # Inputs that are constant in the switch top and not timed: the port number
 # of a per-port unit is tied off at its instance
