@@ -2,8 +2,10 @@
 // counts of the pair's eight class VOQs, compares each with the number of
 // matchings in flight that have matched the pair in that class, and picks the
 // highest-ranked class that is still free and not masked. The request is
-// marked clear when the count also exceeds the pending holds. The result is
-// registered into the pair's slice of the snapshot when load is high.
+// marked clear when the chosen class's count also exceeds all its holds,
+// matched and pending, which needs one hold count for the chosen class only.
+// The result is registered into the pair's slice of the snapshot when load
+// is high.
 module mcq_request_agg_pair
   import mcq_pkg::*;
 (
@@ -36,19 +38,18 @@ module mcq_request_agg_pair
   typedef logic [HOLD_COUNT_W-1:0] hold_count_t;
   typedef logic [COMPARE_W-1:0] compare_t;
 
-  logic         [NUM_CLASSES-1:0][MAX_INFLIGHT-1:0] held_in_class;
-  logic         [NUM_CLASSES-1:0][MAX_INFLIGHT-1:0] firm_in_class;
-  hold_count_t  [NUM_CLASSES-1:0]                   hold_count;
-  hold_count_t  [NUM_CLASSES-1:0]                   firm_count;
-  class_mask_t                                      available;
-  class_mask_t                                      clear;
-  class_mask_t                                      qualified;
-  class_mask_t                                      winner;
-  logic                                             next_req;
-  logic                                             next_clear;
-  class_t                                           next_class;
-  level_t                                           next_level;
-  sched_count_t                                     next_count;
+  logic         [ NUM_CLASSES-1:0][MAX_INFLIGHT-1:0] firm_in_class;
+  hold_count_t  [ NUM_CLASSES-1:0]                   firm_count;
+  logic         [MAX_INFLIGHT-1:0]                   held_in_winner;
+  hold_count_t                                       winner_hold_count;
+  class_mask_t                                       available;
+  class_mask_t                                       qualified;
+  class_mask_t                                       winner;
+  logic                                              next_req;
+  logic                                              next_clear;
+  class_t                                            next_class;
+  level_t                                            next_level;
+  sched_count_t                                      next_count;
 
   // Schedulable counts
   always_ff @(posedge clk) begin
@@ -65,24 +66,21 @@ module mcq_request_agg_pair
     end
   end
 
-  // Holds per class, all and matched only, each summed as an adder tree
+  // Matched holds per class, each summed as an adder tree
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       for (int k = 0; k < MAX_INFLIGHT; k++) begin
-        held_in_class[c][k] = held[k] && held_class[k] == class_t'(c);
         firm_in_class[c][k] = held_firm[k] && held_class[k] == class_t'(c);
       end
-      hold_count[c] = hold_count_t'($countones(held_in_class[c]));
       firm_count[c] = hold_count_t'($countones(firm_in_class[c]));
     end
   end
 
   // Class choice. A class is available while its count exceeds the matched
-  // holds, and clear while it also exceeds the pending ones.
+  // holds.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       available[c] = compare_t'(count[c]) > compare_t'(firm_count[c]);
-      clear[c]     = compare_t'(count[c]) > compare_t'(hold_count[c]);
     end
     qualified = available & open;
 
@@ -92,7 +90,6 @@ module mcq_request_agg_pair
     end
 
     next_req   = |qualified;
-    next_clear = |(winner & clear);
     next_class = '0;
     next_level = '0;
     next_count = '0;
@@ -101,6 +98,16 @@ module mcq_request_agg_pair
       next_level = next_level | ({LEVEL_W{winner[c]}} & level[c]);
       next_count = next_count | ({SCHED_COUNT_W{winner[c]}} & count[c]);
     end
+  end
+
+  // All holds in the chosen class. Each slot selects its bit of the one-hot
+  // winner by its class, which keeps this off the class encoder.
+  always_comb begin
+    for (int k = 0; k < MAX_INFLIGHT; k++) begin
+      held_in_winner[k] = held[k] && winner[held_class[k]];
+    end
+    winner_hold_count = hold_count_t'($countones(held_in_winner));
+    next_clear = compare_t'(next_count) > compare_t'(winner_hold_count);
   end
 
   // Snapshot slice
