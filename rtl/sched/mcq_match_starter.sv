@@ -111,12 +111,10 @@ module mcq_match_starter
     assign proposal[i] = above & ~(above << 1);
   end
 
+  // The proposals are read only while a matching is in the starter cycle, so
+  // like the prefix sums they need no reset
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      start_proposal <= '0;
-    end else begin
-      start_proposal <= propose ? proposal : '0;
-    end
+    start_proposal <= propose ? proposal : '0;
   end
 
   // Acceptance, one filter and pointer per output
