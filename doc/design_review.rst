@@ -33,6 +33,10 @@ that the covering test is not in place yet.
        (single-cell VOQs, each requested by several matchings in flight),
        ``sched_mode_change8`` (starter and budget changed under traffic).
        A full output queue is not combined with the starter in a test.
+       Mutants m031 to m043 put one fault each on a line of the starter.
+       The engine bench kills all of them (``match_engine_random_p4``, and
+       ``match_engine_reset_p4`` for m042) except m036, which left the table
+       (``dv/mutants/README.rst``).
    * - 2
      - Every request reserved its pair for the whole 16-cycle flight, so an
        input with single cells for three outputs sent one cell per eight

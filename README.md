@@ -189,9 +189,13 @@ in `dv/top/README.rst`.
   live holds, the starter and multicast were added, and have not been
   measured again. The queue-proportional figure at N = 32 and λ = 0.9 is not
   measured.
-- Timing: the engine and request aggregation were not synthesized again
-  after the live holds and the starter (request aggregation grew to about
-  1.17 million cells, whose timing run ran out of memory). The crossbar, the
+- Timing: the engine and request aggregation have no 32-port figure since
+  the live holds and the starter. Request aggregation grew to about 1.17
+  million cells with the live holds, and its timing run ran out of memory.
+  A pair now counts all holds, matched and pending, for its chosen class
+  only, where it used to count them for every class, which makes the
+  clear flag a serial step behind the class choice. Neither unit has been
+  run through `make synth` since. The crossbar, the
   multicast scheduler (an 8-port run gave +322 ps) and the input buffer with
   its order logic (about 14,000 flops per input, above the architecture's
   8,000) have no 32-port figure. Unchecked boundary paths: `rx_credit_valid`
@@ -205,7 +209,9 @@ in `dv/top/README.rst`.
 - Mutants: m009 is killed by `csr_short_reset_p4`, m016 and m018 are waived
   with eqy equivalence proofs, and m017 and m019 left the table because they
   do not build. m027 in admission is equivalent but over the two-waiver
-  limit, so the ingress share stays out of CI.
+  limit, so the ingress share stays out of CI. The starter's rows m031 to
+  m043 are killed by the engine bench, except m036, whose line (a reset that
+  had no effect) was taken out of the design.
 - CI time was not measured on a quiet machine. The 32-port matching-engine
   bench and request aggregation's checker generate single C++ functions of
   several megabytes, which compile for over 20 minutes in about 10 GB.
