@@ -50,6 +50,7 @@ match_mcast.f
 ../../rtl/sched/mcq_match_store.sv
 ../../rtl/sched/mcq_match_state.sv
 ../../rtl/sched/mcq_match_issue.sv
+../../rtl/sched/mcq_match_starter.sv
 ../../rtl/sched/mcq_match_engine.sv
 ../../rtl/sched/mcq_mcast_sched_filter.sv
 ../../rtl/sched/mcq_mcast_sched_grant.sv

@@ -12,6 +12,7 @@ mcq_match_complete.sv
 mcq_match_store.sv
 mcq_match_state.sv
 mcq_match_issue.sv
+mcq_match_starter.sv
 mcq_match_engine.sv
 mcq_mcast_sched_filter.sv
 mcq_mcast_sched_grant.sv

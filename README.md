@@ -236,7 +236,9 @@ in `dv/top/README.rst`.
 - Mutants: m009 is killed by `csr_short_reset_p4`, m016 and m018 are waived
   with eqy equivalence proofs, and m017 and m019 left the table because they
   do not build. m027 in admission is equivalent but over the two-waiver
-  limit, so the ingress share stays out of CI.
+  limit, so the ingress share stays out of CI. The starter's rows m031 to
+  m043 are killed by the engine bench, except m036, whose line (a reset that
+  had no effect) was taken out of the design.
 - CI time was not measured on a quiet machine. The 32-port matching-engine
   bench and request aggregation's checker generate single C++ functions of
   several megabytes, which compile for over 20 minutes in about 10 GB.
