@@ -16,7 +16,10 @@ module mcq_request_agg
     mcq_sched_count_if.agg count[NUM_PORTS],
     mcq_bp_if.agg bp[NUM_PORTS],
     mcq_snapshot_if.agg snapshot,
-    mcq_issue_if.sink issue
+    mcq_issue_if.sink issue,
+    // Ports being flushed by a disable. Their rows and columns hold zero
+    // counts, which stands for every cell there being drained or discarded.
+    input port_mask_t flush
 );
 
   // Buffer increments and issued matches, per input
@@ -50,6 +53,17 @@ module mcq_request_agg
   class_t [NUM_PORTS-1:0][NUM_PORTS-1:0] snap_class;
   level_t [NUM_PORTS-1:0][NUM_PORTS-1:0] snap_level;
   sched_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] snap_count;
+
+  // Flushed ports
+  port_mask_t flush_ports;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_ports <= '0;
+    end else begin
+      flush_ports <= flush;
+    end
+  end
 
   assign slot_valid = snapshot.hold_valid;
   assign slot_hold  = snapshot.hold;
@@ -122,6 +136,8 @@ module mcq_request_agg
         .rst_n        (rst_n),
         .even_phase   (!phase[0]),
         .port_up      (cfg.port_up[i]),
+        .flush_ports  (flush_ports),
+        .flush_row    (flush_ports[i]),
         .inc_dest     (inc_dest[i]),
         .inc_class    (inc_class[i]),
         .dec_dest     (dec_dest[i]),

@@ -20,5 +20,6 @@ bind mcq_request_agg mcq_request_agg_chk u_request_agg_chk (
     .snap_clear    (snap_clear),
     .snap_class    (snap_class),
     .snap_level    (snap_level),
-    .snap_count    (snap_count)
+    .snap_count    (snap_count),
+    .flush_ports   (flush_ports)
 );

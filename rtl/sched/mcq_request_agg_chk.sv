@@ -30,7 +30,9 @@ module mcq_request_agg_chk
     input logic         [NUM_PORTS-1:0][NUM_PORTS-1:0] snap_clear,
     input class_t       [NUM_PORTS-1:0][NUM_PORTS-1:0] snap_class,
     input level_t       [NUM_PORTS-1:0][NUM_PORTS-1:0] snap_level,
-    input sched_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] snap_count
+    input sched_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] snap_count,
+
+    input port_mask_t flush_ports
 );
 
   typedef struct packed {
@@ -66,6 +68,46 @@ module mcq_request_agg_chk
       end
     end
   end
+
+  // Rows and columns of flushed ports hold zero counts from the second cycle
+  // of the flush
+  port_mask_t flush_before;
+  port_mask_t flush_steady;
+  where_t     flushed_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_before <= '0;
+      flush_steady <= '0;
+    end else begin
+      flush_before <= flush_ports;
+      flush_steady <= flush_before & flush_ports;
+    end
+  end
+
+  always_comb begin
+    flushed_count = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if ((flush_steady[i] || flush_steady[j]) && sched_count[i][j][c] != '0 &&
+              !flushed_count.found) begin
+            flushed_count = '{1'b1, port_t'(i), port_t'(j), class_t'(c)};
+          end
+        end
+      end
+    end
+  end
+
+  flushed_pair_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !flushed_count.found)
+  else
+    $error(
+        "request_agg: count of flushed input %0d output %0d class %0d not cleared",
+        flushed_count.input_port,
+        flushed_count.output_port,
+        flushed_count.tclass
+    );
 
   count_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) !underflow.found)

@@ -10,6 +10,7 @@ module mcq_request_agg_pair
     input logic clk,
     input logic rst_n,
     input logic load,
+    input logic flush_clear,
 
     input class_mask_t increment,
     input class_mask_t decrement,
@@ -52,7 +53,7 @@ module mcq_request_agg_pair
 
   // Schedulable counts
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush_clear) begin
       count <= '0;
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin

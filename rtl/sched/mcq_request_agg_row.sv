@@ -9,6 +9,8 @@ module mcq_request_agg_row
     input logic rst_n,
     input logic even_phase,
     input logic port_up,
+    input port_mask_t flush_ports,
+    input logic flush_row,
 
     input port_t       inc_dest,
     input class_mask_t inc_class,
@@ -36,21 +38,24 @@ module mcq_request_agg_row
   logic                          up;
   class_mask_t [NUM_CLASSES-1:0] outranks;
   level_t      [NUM_CLASSES-1:0] level;
+  port_mask_t                    flush_clear;
 
   // Row copies. The phase advances every cycle, so the cycle after an even
   // phase is the odd one in which the snapshot is loaded. The first cycle
   // after reset has phase 0, and the strobe is low from reset then.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      load     <= 1'b0;
-      up       <= 1'b0;
-      outranks <= '0;
-      level    <= '0;
+      load        <= 1'b0;
+      up          <= 1'b0;
+      outranks    <= '0;
+      level       <= '0;
+      flush_clear <= '0;
     end else begin
-      load     <= even_phase;
-      up       <= port_up;
-      outranks <= next_outranks;
-      level    <= next_level;
+      load        <= even_phase;
+      up          <= port_up;
+      outranks    <= next_outranks;
+      level       <= next_level;
+      flush_clear <= flush_ports | {NUM_PORTS{flush_row}};
     end
   end
 
@@ -74,6 +79,7 @@ module mcq_request_agg_row
         .clk       (clk),
         .rst_n     (rst_n),
         .load      (load),
+        .flush_clear(flush_clear[j]),
         .increment (increment),
         .decrement (decrement),
         .held      (held),

@@ -41,6 +41,7 @@ module tb_request_agg;
   logic [N-1:0] drv_inc_valid;
   voq_t [N-1:0] drv_inc_voq;
   class_mask_t [N-1:0] drv_bp;
+  port_mask_t drv_flush;
 
   for (genvar p = 0; p < N; p++) begin : g_link
     assign count_link[p].inc_valid = drv_inc_valid[p];
@@ -62,7 +63,8 @@ module tb_request_agg;
       .count   (count_link),
       .bp      (bp_link),
       .snapshot(snapshot.agg),
-      .issue   (issue.sink)
+      .issue   (issue.sink),
+      .flush   (drv_flush)
   );
 
   initial begin
