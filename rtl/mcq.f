@@ -33,6 +33,7 @@ rtl/ingress/mcq_ingress_buffer_mcast.sv
 rtl/ingress/mcq_ingress_buffer_queue.sv
 rtl/ingress/mcq_ingress_buffer_read.sv
 rtl/ingress/mcq_ingress_buffer_write.sv
+rtl/ingress/mcq_ingress_flush.sv
 rtl/ingress/mcq_ingress_order.sv
 rtl/ingress/mcq_ingress_port.sv
 rtl/sched/mcq_match_arbiter.sv

@@ -23,7 +23,10 @@ module mcq_ingress_buffer
           mcq_sched_count_if.buffer count,
           mcq_mcast_head_if.buffer  mcast_head,
           mcq_beat_if.src           readout,
-          mcq_event_if.buffer_unit  events
+          mcq_flush_if.buffer       flush,
+          mcq_event_if.buffer_unit  events,
+    // Clears admission with the buffer when this port's flush re-initializes it
+    output logic                    reinit
 );
 
   localparam int unsigned EVENT_W = 3;
@@ -111,6 +114,27 @@ module mcq_ingress_buffer
   ecc_where_t                                      link_where;
   ecc_where_t                                      ptr_where;
 
+  // Port disable flush. Every unit of the buffer is reset in the cycle the
+  // flush of this port re-initializes it.
+  logic                                            unit_rst_n;
+  logic                                            drain_valid;
+  voq_t                                            drain_voq;
+  logic                                            drain_busy;
+  logic                                            drain_free_valid;
+  ib_addr_t                                        drain_free_addr;
+  class_t                                          drain_free_class;
+  port_mask_t                                      drain_columns;
+  class_t                                          dequeue_class;
+  logic                                            readout_free_valid;
+  ib_addr_t                                        readout_free_addr;
+  class_t                                          readout_free_class;
+  cell_attr_t                                      readout_free_attr;
+  logic                                            flush_drop_valid;
+  class_t                                          flush_drop_class;
+  logic                                            cell_start;
+  logic                                            cell_complete;
+  port_mask_t                                      cell_stripped;
+
   assign verdict_attr.lossless = admit.verdict_lossless;
   assign verdict_attr.credit   = admit.verdict_credit;
   assign verdict_attr.vc       = admit.verdict_vc;
@@ -118,7 +142,7 @@ module mcq_ingress_buffer
 
   mcq_ingress_buffer_write u_write (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n),
       .phase_odd    (phase[0]),
       .rx_cell      (rx_cell),
       .alloc_ready  (alloc_ready),
@@ -140,7 +164,7 @@ module mcq_ingress_buffer
 
   mcq_ingress_buffer_alloc u_alloc (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n),
       .alloc_ready    (alloc_ready),
       .alloc_addr     (alloc_addr),
       .alloc_take     (alloc_take),
@@ -158,7 +182,7 @@ module mcq_ingress_buffer
   mcq_ingress_buffer_queue u_queue (
       .clk                  (clk),
       .port_id              (port_id),
-      .rst_n                (rst_n),
+      .rst_n                (unit_rst_n),
       .issue                (issue),
       .commit_valid         (commit_valid),
       .commit               (commit),
@@ -188,6 +212,13 @@ module mcq_ingress_buffer
       .issue_entry          (issue_entry),
       .link_next            (link_next),
       .link_fields          (link_fields),
+      .drain_valid          (drain_valid),
+      .drain_voq            (drain_voq),
+      .drain_busy           (drain_busy),
+      .drain_free_valid     (drain_free_valid),
+      .drain_free_addr      (drain_free_addr),
+      .drain_free_class     (drain_free_class),
+      .dequeue_class        (dequeue_class),
       .deq_valid            (deq_valid),
       .deq_plane            (deq_plane),
       .deq_addr             (deq_addr),
@@ -202,7 +233,7 @@ module mcq_ingress_buffer
 
   mcq_ingress_order u_order (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n),
       .enqueue_valid  (order_enqueue_valid),
       .enqueue_mcast  (order_enqueue.mcast),
       .enqueue_voq    (voq_t'(order_enqueue.queue_index)),
@@ -226,6 +257,7 @@ module mcq_ingress_buffer
       .remove_valid   (mcast_head.remove_valid),
       .remove_class   (mcast_head.remove_class),
       .remove_outputs (mcast_head.remove_outputs),
+      .drain_columns  (drain_columns),
       .order_block    (mcast_head.order_block),
       .order_single   (mcast_head.order_single),
       .count          (count)
@@ -236,7 +268,7 @@ module mcq_ingress_buffer
 
   mcq_ingress_buffer_mcast u_mcast (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n),
       .enqueue_valid  (order_enqueue_valid),
       .enqueue        (order_enqueue),
       .mcast_len      (mcast_len),
@@ -270,7 +302,7 @@ module mcq_ingress_buffer
 
   mcq_ingress_buffer_read u_read (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n),
       .deq_valid      (deq_valid),
       .deq_plane      (deq_plane),
       .deq_addr       (deq_addr),
@@ -282,16 +314,22 @@ module mcq_ingress_buffer
       .read_addr      (read_addr),
       .read_data      (read_data),
       .readout        (readout),
-      .free_valid     (unicast_free_valid),
-      .free_addr      (unicast_free_addr),
-      .free_class     (unicast_free_class),
-      .free_attr      (unicast_free_attr),
+      .free_valid     (readout_free_valid),
+      .free_addr      (readout_free_addr),
+      .free_class     (readout_free_class),
+      .free_attr      (readout_free_attr),
       .done_valid     (done_valid),
       .done_entry     (done_entry),
       .ecc_corrected  (ecc_corrected),
       .ecc_uncorrected(ecc_uncorrected),
       .ecc_where      (ecc_where)
   );
+
+  // Read-out frees fall on even cycles and drain frees on odd ones
+  assign unicast_free_valid  = readout_free_valid || drain_free_valid;
+  assign unicast_free_addr   = readout_free_valid ? readout_free_addr : drain_free_addr;
+  assign unicast_free_class  = readout_free_valid ? readout_free_class : drain_free_class;
+  assign unicast_free_attr   = readout_free_valid ? readout_free_attr : deq_attr;
 
   assign free_valid          = unicast_free_valid || mcast_free_valid;
   assign free_addr           = unicast_free_valid ? unicast_free_addr : mcast_free_addr;
@@ -304,6 +342,51 @@ module mcq_ingress_buffer
   assign admit.free_credit   = free_attr.credit;
   assign admit.free_vc       = free_attr.vc;
   assign admit.free_epoch    = free_attr.epoch;
+
+  // Cells arriving. The header still holds the fanout before the ingress port
+  // took out the ports that are down.
+  assign cell_start    = rx_cell.beat_valid && rx_cell.beat_sop;
+  assign cell_complete = rx_cell.beat_valid && rx_cell.beat_eop && !rx_cell.beat_sop
+      && !rx_cell.abort;
+  assign cell_stripped = rx_cell.beat_data[HDR_FANOUT_LSB+:NUM_PORTS] & ~rx_cell.info.fanout;
+
+  mcq_ingress_flush u_flush (
+      .clk                (clk),
+      .port_id            (port_id),
+      .rst_n              (rst_n),
+      .even_phase         (!phase[0]),
+      .flush              (flush),
+      .cell_start         (cell_start),
+      .cell_start_unicast (!rx_cell.info.mcast),
+      .cell_start_dest    (rx_cell.info.dest),
+      .cell_start_class   (rx_cell.info.tclass),
+      .cell_start_stripped(cell_stripped),
+      .cell_admitted      (admit.verdict_valid && admit.verdict_admit),
+      .cell_complete      (cell_complete),
+      .cell_end           (rx_cell.abort || cell_complete),
+      .voq_len            (voq_len),
+      .mcast_len          (mcast_len),
+      .enqueue_valid      (order_enqueue_valid),
+      .enqueue_mcast      (order_enqueue.mcast),
+      .enqueue_class      (order_enqueue.tclass),
+      .dequeue_valid      (order_dequeue_valid),
+      .dequeue_class      (dequeue_class),
+      .issue_here         (issue.valid && issue.by_input[port_id].valid),
+      .drain_valid        (drain_valid),
+      .drain_voq          (drain_voq),
+      .drain_busy         (drain_busy),
+      .drain_drop_valid   (drain_free_valid),
+      .drain_drop_class   (drain_free_class),
+      .drain_columns      (drain_columns),
+      .remove_valid       (mcast_head.remove_valid),
+      .remove_class       (mcast_head.remove_class),
+      .remove_outputs     (mcast_head.remove_outputs),
+      .reinit             (reinit),
+      .drop_valid         (flush_drop_valid),
+      .drop_class         (flush_drop_class)
+  );
+
+  assign unit_rst_n = rst_n && !reinit;
 
   // Banks. A read has the port whenever it wants it. The write path only
   // writes banks of the other parity, and the checker asserts it.
@@ -379,6 +462,8 @@ module mcq_ingress_buffer
       events.buffer.ptr_uncorrected <= ptr_uncorrected_pending != '0;
       events.buffer.ecc_where       <= (ecc_corrected || ecc_uncorrected) ? ecc_where : '0;
       events.buffer.ptr_where       <= ptr_where;
+      events.buffer.flush_drop      <= flush_drop_valid;
+      events.buffer.flush_class     <= flush_drop_class;
     end
   end
 

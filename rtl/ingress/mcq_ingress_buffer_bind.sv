@@ -1,7 +1,7 @@
 // Checker attachment for every mcq_ingress_buffer
 bind mcq_ingress_buffer mcq_ingress_buffer_chk u_ingress_buffer_chk (
     .clk               (clk),
-    .rst_n             (rst_n),
+    .rst_n             (unit_rst_n),
     .phase             (phase),
     .port_id           (port_id),
     .issue_valid       (issue.valid),
@@ -35,5 +35,8 @@ bind mcq_ingress_buffer mcq_ingress_buffer_chk u_ingress_buffer_chk (
     .dequeue_head_write(u_queue.s3_valid),
     .tag_clear_empty   (u_queue.tag_clear_empty),
     .tag_clear_now     (u_queue.tag_clear_now),
-    .beat              (readout.beat)
+    .beat              (readout.beat),
+    .drain_valid       (drain_valid),
+    .drain_free_valid  (drain_free_valid),
+    .readout_free_valid(readout_free_valid)
 );

@@ -53,7 +53,12 @@ module mcq_ingress_buffer_chk
     input logic tag_clear_now,
 
     // Read-out
-    input xbar_beat_t [1:0] beat
+    input xbar_beat_t [1:0] beat,
+
+    // Disable flush
+    input logic drain_valid,
+    input logic drain_free_valid,
+    input logic readout_free_valid
 );
 
   // Reference: every address handed out and not yet returned
@@ -202,6 +207,17 @@ module mcq_ingress_buffer_chk
     ))
     else $error("mcq_ingress_buffer %0d: plane %0d beat outside a read-out", port_id, p);
   end
+
+  // A drain takes only an issue cycle that this input does not use, and its
+  // free never meets a read-out's
+  drain_in_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_valid |-> !phase[0] && !issue_here)
+  else $error("mcq_ingress_buffer %0d: drain beside an issue", port_id);
+
+  drain_free_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(drain_free_valid && readout_free_valid))
+  else $error("mcq_ingress_buffer %0d: drain free beside a read-out free", port_id);
 
   // Commits only for cells with an address
   commit_allocated :

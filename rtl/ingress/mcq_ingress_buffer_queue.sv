@@ -56,6 +56,17 @@ module mcq_ingress_buffer_queue
     output ib_addr_t     link_next,
     output link_fields_t link_fields,
 
+    // Drain of a flushed port's VOQ, in an issue cycle without an issue here.
+    // A drained cell is not read out, and its buffer is freed one cycle after
+    // its head is known.
+    input  logic       drain_valid,
+    input  voq_t       drain_voq,
+    output logic       drain_busy,
+    output logic       drain_free_valid,
+    output ib_addr_t   drain_free_addr,
+    output class_t     drain_free_class,
+    output class_t     dequeue_class,
+
     // Dequeued cells, attributes one cycle later
     output logic       deq_valid,
     output logic       deq_plane,
@@ -98,6 +109,10 @@ module mcq_ingress_buffer_queue
   logic                                   s3_valid;
   voq_t                                   s3_voq;
   ib_addr_t                               s3_next;
+
+  // Drain flags along the dequeue pipeline
+  logic                                   s1_drain;
+  logic                                   s2_drain;
 
   // Multicast read-out pipeline
   logic                                   m1_valid;
@@ -181,17 +196,19 @@ module mcq_ingress_buffer_queue
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
+      s1_drain <= 1'b0;
       m1_valid <= 1'b0;
     end else begin
-      s1_valid <= issue.valid && issue_sel.valid && !issue_sel.mcast;
+      s1_valid <= (issue.valid && issue_sel.valid && !issue_sel.mcast) || drain_valid;
+      s1_drain <= drain_valid;
       m1_valid <= issue.valid && issue_sel.valid && issue_sel.mcast;
     end
   end
 
   always_ff @(posedge clk) begin
     s1_plane <= issue.plane;
-    s1_voq   <= voq_index(issue_sel.dest, issue_sel.tclass);
-    s1_class <= issue_sel.tclass;
+    s1_voq   <= drain_valid ? drain_voq : voq_index(issue_sel.dest, issue_sel.tclass);
+    s1_class <= drain_valid ? class_t'(drain_voq) : issue_sel.tclass;
     m1_plane <= issue.plane;
     m1_addr  <= issue_addr;
     m1_class <= issue_sel.tclass;
@@ -226,6 +243,7 @@ module mcq_ingress_buffer_queue
 
   assign order_dequeue_valid = s1_valid;
   assign order_dequeue_voq = s1_voq;
+  assign dequeue_class = s1_class;
 
   // Dequeue stage 1: head read, forwarded when the other plane's dequeue writes
   // that head in this cycle (enqueues write heads only on the other parity)
@@ -235,9 +253,11 @@ module mcq_ingress_buffer_queue
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s2_valid <= 1'b0;
+      s2_drain <= 1'b0;
       m2_valid <= 1'b0;
     end else begin
       s2_valid <= s1_valid;
+      s2_drain <= s1_drain;
       m2_valid <= m1_valid;
     end
   end
@@ -259,7 +279,7 @@ module mcq_ingress_buffer_queue
   // read. One input has one issue per matching, so s2 and m2 never meet.
   assign s2_head   = head_forward ? head_forward_addr : head_data;
 
-  assign deq_valid = s2_valid || m2_valid;
+  assign deq_valid = (s2_valid && !s2_drain) || m2_valid;
   assign deq_plane = m2_valid ? m2_plane : s2_plane;
   assign deq_addr  = m2_valid ? m2_addr : s2_head;
   assign deq_class = m2_valid ? m2_class : s2_class;
@@ -277,6 +297,23 @@ module mcq_ingress_buffer_queue
   always_ff @(posedge clk) begin
     s3_voq <= s2_voq;
   end
+
+  // Drained cells: freed with the attributes read at stage 2, in an odd cycle,
+  // so never beside a read-out's free, which falls on an even one
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_free_valid <= 1'b0;
+    end else begin
+      drain_free_valid <= s2_valid && s2_drain;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    drain_free_addr  <= s2_head;
+    drain_free_class <= s2_class;
+  end
+
+  assign drain_busy = s1_drain || s2_drain || drain_free_valid;
 
   // Dequeue stage 3: the next pointer becomes the head
   assign s3_next = link_next;

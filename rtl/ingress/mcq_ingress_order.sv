@@ -58,6 +58,9 @@ module mcq_ingress_order
     input class_t     remove_class,
     input port_mask_t remove_outputs,
 
+    // Columns drained by a port disable
+    input port_mask_t drain_columns,
+
     output port_mask_t [NUM_CLASSES-1:0] order_block,
     output port_mask_t [NUM_CLASSES-1:0] order_single,
 
@@ -80,6 +83,9 @@ module mcq_ingress_order
   ib_addr_t [    NUM_VOQ-1:0] front_addr;
   barrier_t [    NUM_VOQ-1:0] front_barrier;
   logic     [    NUM_VOQ-1:0] ready;
+
+  // VOQs drained by a port disable
+  logic     [    NUM_VOQ-1:0] draining;
 
   // Enqueue decision
   logic                       enqueue_unicast;
@@ -138,13 +144,15 @@ module mcq_ingress_order
       claimed[enqueue_voq], enqueue_barrier
   );
   assign enqueue_install = enqueue_unicast && !enqueue_blocked && !enqueue_release;
-  assign enqueue_inc = enqueue_release && below_limit[enqueue_voq];
+  assign enqueue_inc = enqueue_release && below_limit[enqueue_voq] && !draining[enqueue_voq];
 
   // Readiness is a level, so a claim that lands in the cycle a frontier is
   // installed is seen in the next cycle
   always_comb begin
     for (int v = 0; v < NUM_VOQ; v++) begin
-      ready[v]       = blocked[v] && !moving[v] && reached(claimed[v], front_barrier[v]);
+      draining[v]    = drain_columns[v/NUM_CLASSES];
+      ready[v]       = blocked[v] && !moving[v] && reached(claimed[v], front_barrier[v])
+          && !draining[v];
       below_limit[v] = released[v] < SCHED_LIMIT;
     end
   end
@@ -240,6 +248,14 @@ module mcq_ingress_order
         end else if (last_hit || move_hit) begin
           moving[v] <= 1'b0;
         end
+
+        // A drained VOQ counts every cell as released, which a drain then
+        // dequeues, and drops its frontier before the cells are freed
+        if (draining[v]) begin
+          released[v] <= voq_len[v] + len_t'(enqueue_hit) - len_t'(dequeue_hit);
+          blocked[v]  <= 1'b0;
+          moving[v]   <= 1'b0;
+        end
       end
     end
   end
@@ -283,7 +299,8 @@ module mcq_ingress_order
   // walker picks only in cycles without a dequeue, and its increment goes
   // out at once unless an enqueue takes the cycle or older ones wait in the
   // FIFO.
-  assign dequeue_topup = dequeue_valid && (released[dequeue_voq] > SCHED_LIMIT);
+  assign dequeue_topup = dequeue_valid && (released[dequeue_voq] > SCHED_LIMIT)
+      && !draining[dequeue_voq];
   assign inc_direct = pick_valid && pick_inc && inc_empty && !enqueue_inc;
   assign inc_push = pick_valid && pick_inc && !inc_direct;
   assign inc_pop = !inc_empty && !enqueue_inc && !dequeue_topup;

@@ -86,10 +86,11 @@ module mcq_top
     mcq_cell_if rx_cell ();
     mcq_admit_if admit ();
     mcq_oq_egress_if oq_egress ();
+    logic buffer_reinit;
+    logic admission_rst_n;
 
-    // The input buffer does not take part in a flush yet and acknowledges
-    // every request at once
-    assign flush[p].buffer_done = flush[p].request;
+    // A flush of this port clears admission together with the input buffer
+    assign admission_rst_n = core_rst_n && !buffer_reinit;
 
     mcq_ingress_port u_ingress_port (
         .clk     (clk),
@@ -108,7 +109,7 @@ module mcq_top
     mcq_admission u_admission (
         .clk            (clk),
         .port_id        (port_t'(p)),
-        .rst_n          (core_rst_n),
+        .rst_n          (admission_rst_n),
         .cfg            (cfg.unit),
         .rx_cell        (rx_cell.sink),
         .admit          (admit.admission),
@@ -129,7 +130,9 @@ module mcq_top
         .count     (sched_count[p].buffer),
         .readout   (readout[p].src),
         .mcast_head(mcast_head[p].buffer),
-        .events    (events[p].buffer_unit)
+        .flush     (flush[p].buffer),
+        .events    (events[p].buffer_unit),
+        .reinit    (buffer_reinit)
     );
 
     mcq_output_queue u_output_queue (
@@ -173,7 +176,8 @@ module mcq_top
       .count   (sched_count),
       .bp      (oq_bp),
       .snapshot(snapshot.agg),
-      .issue   (issue.sink)
+      .issue   (issue.sink),
+      .flush   (flush[0].request)
   );
 
   mcq_match_engine u_match_engine (
