@@ -117,6 +117,8 @@ module mcq_ingress_buffer_tb;
   mcq_mcast_head_if mcast_head ();
   mcq_beat_if readout ();
   mcq_event_if events ();
+  mcq_flush_if flush ();
+  logic buffer_reinit;
 
   assign events.ingress = '0;
   assign events.oq      = '0;
@@ -131,7 +133,7 @@ module mcq_ingress_buffer_tb;
   mcq_admission u_admission (
       .clk            (clk),
       .port_id        (PORT),
-      .rst_n          (rst_n),
+      .rst_n          (rst_n && !buffer_reinit),
       .cfg            (cfg.unit),
       .rx_cell        (rx_cell.sink),
       .admit          (admit.admission),
@@ -152,7 +154,9 @@ module mcq_ingress_buffer_tb;
       .count     (count.buffer),
       .mcast_head(mcast_head.buffer),
       .readout   (readout.src),
-      .events    (events.buffer_unit)
+      .flush     (flush.buffer),
+      .events    (events.buffer_unit),
+      .reinit    (buffer_reinit)
   );
 
   // Run control
@@ -279,6 +283,19 @@ module mcq_ingress_buffer_tb;
   int unsigned                       mc_issues;
   int unsigned                       mc_heads;
   int unsigned                       walk_bypasses;
+
+  // Port disable flush: requested ports, outputs no matching may take, outputs
+  // no new cell is sent to, cells drained and counted per class
+  port_mask_t                        flush_mask;
+  longint                            flush_start;
+  port_mask_t                        masked_outputs;
+  port_mask_t                        avoid_outputs;
+  int unsigned                       drain_pipe            [          $];
+  int                                drops_expected        [NUM_CLASSES];
+  int                                drops_seen            [NUM_CLASSES];
+  int unsigned                       cells_drained;
+  int unsigned                       reinits_seen;
+  int unsigned                       drain_beside_issue;
 
   // Tallies
   int unsigned                       cells_sent;
@@ -580,6 +597,9 @@ module mcq_ingress_buffer_tb;
     record_of.info.mcast = chance(profile.mcast_percent);
     record_of.info.dest = (profile.dest_focus >= 0) ? port_t'(profile.dest_focus) :
         port_t'(below(NUM_PORTS));
+    for (int k = 0; k < NUM_PORTS && avoid_outputs[record_of.info.dest]; k++) begin
+      record_of.info.dest = port_t'((int'(record_of.info.dest) + 1) % NUM_PORTS);
+    end
     // A sweep walks every VOQ in turn
     if (profile.sweep) begin
       record_of.info.dest   = port_t'((sweep_next / NUM_CLASSES) % NUM_PORTS);
@@ -839,6 +859,7 @@ module mcq_ingress_buffer_tb;
     mcast_head.remove_class   <= class_t'(c);
     mcast_head.remove_outputs <= outputs;
     mc_removes++;
+    drops_expected[c] += $countones(outputs);
     if (residue[c] == '0) begin
       mcast_head.advance_valid <= 1'b1;
       mcast_head.advance_class <= class_t'(c);
@@ -861,7 +882,9 @@ module mcq_ingress_buffer_tb;
     plan.voq = -1;
     plan.id = 0;
     plan.outputs = '0;
-    for (int v = 0; v < NUM_VOQ; v++) if (sched[v] > holds[v]) uc.push_back(v);
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      if (sched[v] > holds[v] && !masked_outputs[v/NUM_CLASSES]) uc.push_back(v);
+    end
     for (int k = 0; k < NUM_CLASSES; k++) begin
       if (head_id[k] >= 0 && visible_set(k) != '0) mc.push_back(k);
     end
@@ -1132,7 +1155,9 @@ module mcq_ingress_buffer_tb;
     end else if (profile.issue_focus >= 0 && sched[profile.issue_focus] > 0) begin
       voq = profile.issue_focus;
     end else begin
-      for (int v = 0; v < NUM_VOQ; v++) if (sched[v] > 0) candidates.push_back(v);
+      for (int v = 0; v < NUM_VOQ; v++) begin
+        if (sched[v] > 0 && !masked_outputs[v/NUM_CLASSES]) candidates.push_back(v);
+      end
       if (candidates.size() == 0) return;
       voq = candidates[below(candidates.size())];
     end
@@ -1291,6 +1316,13 @@ module mcq_ingress_buffer_tb;
       int v;
       v = int'(count.inc_voq);
       if (v >= NUM_VOQ) fail("count increment for a queue that does not exist");
+      // Request aggregation holds a flushed column at zero. Increments queued
+      // before the flush began may still arrive in its first few cycles.
+      if (flush_mask[v/NUM_CLASSES] || flush_mask[PORT]) begin
+        if (cycle > flush_start + 6 && !flush_mask[PORT])
+          fail($sformatf("count increment for VOQ %0d during its flush", v));
+        return;
+      end
       sched[v]++;
       incs_seen[v]++;
       if (sched[v] > SCHED_COUNT_MAX)
@@ -1387,6 +1419,94 @@ module mcq_ingress_buffer_tb;
   endtask
 
   // One clock edge: check the cycle that ended, then drive the next one
+  // Flush checks of one cycle: drained cells against the model's queue heads,
+  // their frees and credits, counted drops, and the re-initialization
+  task automatic check_flush();
+    if (u_buffer.u_queue.s1_valid === 1'b1 && u_buffer.u_queue.s1_drain === 1'b1) begin
+      int v;
+      int unsigned id;
+      v = int'(u_buffer.u_queue.s1_voq);
+      if (!flush_mask[v/NUM_CLASSES] || v / NUM_CLASSES == int'(PORT))
+        fail($sformatf("drain of VOQ %0d outside a flushed column", v));
+      if (voq_cells[v].size() == 0) fail($sformatf("drain of empty model queue %0d", v));
+      id = voq_cells[v].pop_front();
+      if (expect_order[v].size() > 0 && expect_order[v][0] == id) void'(expect_order[v].pop_front());
+      cells[id].state = CELL_ISSUED;
+      record(EV_ISSUE, id, cells[id].info.tclass, queue_t'(v), cells[id].info.lossless);
+      drops_expected[v%NUM_CLASSES]++;
+      drain_pipe.push_back(id);
+      cells_drained++;
+    end
+    if (u_buffer.u_flush.drain_valid === 1'b1 && issue.valid === 1'b1
+        && issue.by_input[PORT].valid === 1'b1)
+      fail("drain in a cycle with an issue for this input");
+    if (u_buffer.u_flush.drain_valid === 1'b1 && u_buffer.u_queue.s2_valid === 1'b1
+        && u_buffer.u_queue.s2_drain !== 1'b1)
+      drain_beside_issue++;
+    if (u_buffer.drain_free_valid === 1'b1) begin
+      int unsigned id;
+      if (drain_pipe.size() == 0) fail("drain free without a drained cell");
+      id = drain_pipe.pop_front();
+      if (u_buffer.drain_free_class !== cells[id].info.tclass) fail("drain free class");
+      if (u_buffer.readout_free_valid === 1'b1) fail("drain free beside a read-out free");
+      cells[id].state = CELL_DONE;
+      record(EV_FREE, id, cells[id].info.tclass, cells[id].queue_index, cells[id].info.lossless);
+      cell_ended(id);
+      cells.delete(id);
+    end
+    if (events.buffer.flush_drop === 1'b1) drops_seen[events.buffer.flush_class]++;
+    if (buffer_reinit === 1'b1) begin
+      reinits_seen++;
+      if (!flush_mask[PORT]) fail("re-initialization without a flush of this port");
+      if (port_up) fail("re-initialization while port_up is high");
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        foreach (voq_cells[q][k]) begin
+          drops_expected[cells[voq_cells[q][k]].info.tclass]++;
+          cells.delete(voq_cells[q][k]);
+        end
+      end
+      model_reset();
+    end
+  endtask
+
+  // Raise the flush of the given ports with the model's masks, and wait for
+  // every done bit
+  task automatic flush_ports(port_mask_t ports, int unsigned limit);
+    int unsigned waited;
+    flush_mask = ports;
+    flush_start = cycle;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      if (ports[j]) begin
+        for (int c = 0; c < NUM_CLASSES; c++) sched[int'(voq_index(port_t'(j), class_t'(c)))] = 0;
+      end
+    end
+    if (ports[PORT]) foreach (sched[v]) sched[v] = 0;
+    flush.request <= ports;
+    waited = 0;
+    while ((flush.buffer_done & ports) != ports) begin
+      if ((flush.buffer_done & ~ports) != '0) fail("done for a port not flushed");
+      if (waited++ > limit) fail($sformatf("flush not done after %0d cycles", limit));
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic end_flush();
+    int unsigned waited;
+    flush.request <= '0;
+    waited = 0;
+    @(posedge clk);
+    while (flush.buffer_done != '0) begin
+      if (waited++ > 4) fail("done held after the request fell");
+      @(posedge clk);
+    end
+    flush_mask = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (drops_seen[c] != drops_expected[c])
+        fail($sformatf("class %0d flush drops %0d, expected %0d", c, drops_seen[c],
+                       drops_expected[c]));
+    end
+  endtask
+
   task automatic edge_step();
     phase_t next_phase;
     bit     was_running;
@@ -1398,6 +1518,7 @@ module mcq_ingress_buffer_tb;
       check_counts();
       check_readout();
       check_heads();
+      check_flush();
       if (u_buffer.u_queue.link_bypass && u_buffer.walk_read_valid) walk_bypasses++;
       check_credits();
       run_decision_checks();
@@ -1413,7 +1534,11 @@ module mcq_ingress_buffer_tb;
       in_reset = 1'b1;
       reset_left--;
     end else begin
-      if (in_reset) reset_end_cycle = cycle;
+      // Flush drops still to be counted when the reset came are lost with it
+      if (in_reset) begin
+        reset_end_cycle = cycle;
+        foreach (drops_expected[c]) drops_expected[c] = drops_seen[c];
+      end
       rst_n <= 1'b1;
       in_reset = 1'b0;
     end
@@ -2356,6 +2481,189 @@ module mcq_ingress_buffer_tb;
     drain("end");
   endtask
 
+  // Drain of one or two outputs' VOQs under traffic and matchings for the
+  // other outputs, with cells still arriving for the drained outputs
+  task automatic test_flush_drain();
+    port_mask_t gone;
+    int         first;
+    int         second;
+    class_cfg[2].lossless = 1'b1;
+    class_cfg[2].ll_credits = IB_COUNT_W'(120);
+    class_cfg[5].lossless = 1'b1;
+    class_cfg[5].ll_credits = IB_COUNT_W'(60);
+    apply_config();
+    run_for(4);
+    set_port_up(1'b1);
+    settle("advertisement");
+
+    for (int round = 0; round < 3; round++) begin
+      first = (int'(PORT) + 1 + round) % NUM_PORTS;
+      second = (first + 2) % NUM_PORTS;
+      if (second == int'(PORT)) second = (second + 1) % NUM_PORTS;
+      gone = '0;
+      gone[first] = 1'b1;
+      if (round != 1) gone[second] = 1'b1;
+
+      // Cells for the outputs gather while no matching takes them
+      masked_outputs = gone;
+      profile.send = 1;
+      profile.issue = 1;
+      profile.issue_percent = 60;
+      profile.idle_percent = 5;
+      profile.gap_percent = 5;
+      profile.abort_percent = 2;
+      run_for(run_cycles / 4);
+      if (u_buffer.u_flush.drain_want != '0) fail("drain wanted before the flush");
+      run_for(30);
+
+      // Flush under traffic, with cells still arriving for the outputs for a while
+      fork
+        begin
+          run_for(100);
+          avoid_outputs = gone;
+        end
+      join_none
+      flush_ports(gone, 20000);
+      for (int v = 0; v < NUM_VOQ; v++) begin
+        if (gone[v/NUM_CLASSES] && (u_buffer.voq_len[v] != '0 || u_buffer.u_order.blocked[v]
+                                    || u_buffer.u_order.released[v] != '0))
+          fail($sformatf("VOQ %0d not empty after its drain", v));
+      end
+      end_flush();
+      avoid_outputs = '0;
+      masked_outputs = '0;
+      settle($sformatf("after flush %0d", round));
+    end
+    drain("end");
+    if (cells_drained < 50 || drain_beside_issue == 0)
+      fail($sformatf("drain not exercised (%0d cells, %0d beside issues)", cells_drained,
+                     drain_beside_issue));
+    $display("drained %0d cells, %0d drains beside a dequeue", cells_drained, drain_beside_issue);
+  endtask
+
+  // Re-initialization of the whole input with unicast and multicast cells
+  // queued and a lost free-list address, then traffic again
+  task automatic test_flush_reinit();
+    port_mask_t gone;
+    mcast_sched_on = 1'b1;
+    class_cfg[1].lossless = 1'b1;
+    class_cfg[1].ll_credits = IB_COUNT_W'(200);
+    apply_config();
+    run_for(4);
+    set_port_up(1'b1);
+    settle("advertisement");
+    gone = '0;
+    gone[PORT] = 1'b1;
+
+    for (int round = 0; round < 3; round++) begin
+      profile.send = 1;
+      profile.issue = 1;
+      profile.issue_percent = 30;
+      profile.mcast_percent = 20;
+      profile.idle_percent = 5;
+      profile.gap_percent = 5;
+      run_for(run_cycles / 4);
+      if (round == 1) corrupt_free_list(PTR_CODE_W'(3), 1'b1);
+
+      // Port down, matchings in flight finish, then the flush
+      profile.send = 0;
+      while (drv_active) @(posedge clk);
+      set_port_up(1'b0);
+      profile.issue = 0;
+      while (planned.size() > 0 || late_claim || expect_plane[0].size() > 0
+             || expect_plane[1].size() > 0)
+        @(posedge clk);
+      run_for(40);
+      flush_ports(gone, 4000);
+      if (reinits_seen != round + 1) fail("no re-initialization");
+      if (u_buffer.u_alloc.bump != '0 || u_buffer.u_alloc.stored != '0
+          || u_admission.lost_addresses != '0 || u_admission.lossy_stored != '0)
+        fail("allocator or admission not cleared");
+      for (int v = 0; v < NUM_VOQ; v++) begin
+        if (u_buffer.voq_len[v] != '0 || u_buffer.u_order.released[v] != '0
+            || u_buffer.u_order.blocked[v]
+            || u_buffer.u_order.claimed[v] != u_buffer.u_order.enqueued[v])
+          fail($sformatf("VOQ %0d state left after the re-initialization", v));
+      end
+      if (mcast_head.head_valid != '0) fail("multicast head shown after the re-initialization");
+      end_flush();
+      set_port_up(1'b1);
+      settle($sformatf("after re-initialization %0d", round));
+    end
+    profile.send = 1;
+    profile.issue = 1;
+    profile.issue_percent = 100;
+    run_for(run_cycles / 4);
+    drain("end");
+  endtask
+
+  // Order state of a drained VOQ: a frontier blocked behind a multicast cell
+  // naming the flushed output is dropped by the drain, and the removal of
+  // that output from the head afterwards wakes nothing
+  task automatic test_flush_order();
+    int         gone_output;
+    int         v;
+    port_mask_t gone;
+    mcast_sched_on = 1'b1;
+    apply_config();
+    run_for(4);
+    set_port_up(1'b1);
+    settle("advertisement");
+    gone_output = (int'(PORT) + 1) % NUM_PORTS;
+    gone = '0;
+    gone[gone_output] = 1'b1;
+    v = int'(voq_index(port_t'(gone_output), class_t'(3)));
+
+    for (int round = 0; round < 4; round++) begin
+      directed_info.push_back(directed_cell(1'b1, 0, gone, 3));
+      for (int k = 0; k < 3 + round; k++) begin
+        directed_info.push_back(directed_cell(1'b0, gone_output, '0, 3));
+      end
+      directed_info.push_back(directed_cell(1'b0, (gone_output + 1) % NUM_PORTS, '0, 3));
+      send_directed();
+      wait_head(3);
+      run_for(20);
+      if (!u_buffer.u_order.blocked[v] || u_buffer.u_order.released[v] != '0)
+        fail("unicast cells not blocked behind the multicast head");
+
+      // The round picks whether the frontier is ready when the flush starts
+      masked_outputs = gone;
+      if (round[0]) begin
+        profile.remove_percent = 100;
+        profile.issue = 1;
+        while (residue[3] != '0) @(posedge clk);
+        profile.issue = 0;
+        profile.remove_percent = 0;
+        run_for(20);
+        if (u_buffer.u_order.blocked[v] || u_buffer.u_order.released[v] != u_buffer.voq_len[v])
+          fail("cells not released after the removal");
+      end
+      flush_ports(gone, 2000);
+      if (u_buffer.voq_len[v] != '0 || u_buffer.u_order.blocked[v] || u_buffer.u_order.ready[v]
+          || u_buffer.u_order.released[v] != '0)
+        fail("order state of the drained VOQ left");
+
+      // Removal of the output from the head after the drain
+      if (!round[0]) begin
+        profile.remove_percent = 100;
+        profile.issue = 1;
+        while (residue[3] != '0) @(posedge clk);
+        profile.issue = 0;
+        profile.remove_percent = 0;
+      end
+      repeat (20) begin
+        @(posedge clk);
+        if (u_buffer.u_order.ready[v] || u_buffer.u_order.moving[v])
+          fail("drained VOQ woken by the removal");
+      end
+      end_flush();
+      masked_outputs = '0;
+      profile.issue = 1;
+      drain($sformatf("after order flush %0d", round));
+      profile.issue = 0;
+    end
+  endtask
+
   function automatic int sched_of_class(int c);
     int total;
     total = 0;
@@ -2373,10 +2681,20 @@ module mcq_ingress_buffer_tb;
       "thresholds": test_thresholds();
       "mcast": test_mcast();
       "order": test_order();
+      "flush_drain": test_flush_drain();
+      "flush_reinit": test_flush_reinit();
+      "flush_order": test_flush_order();
       default: fail($sformatf("unknown test %s", test));
     endcase
-    if (test != "ecc" && (ecc_corrected_seen != 0 || ecc_uncorrected_seen != 0
-                          || ptr_corrected_seen != 0 || ptr_uncorrected_seen != 0))
+    repeat (8) @(posedge clk);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (drops_seen[c] != drops_expected[c])
+        fail($sformatf("class %0d flush drops %0d at the end, expected %0d", c, drops_seen[c],
+                       drops_expected[c]));
+    end
+    if (test != "ecc" && test != "flush_reinit"
+        && (ecc_corrected_seen != 0 || ecc_uncorrected_seen != 0
+            || ptr_corrected_seen != 0 || ptr_uncorrected_seen != 0))
       fail("error event without an injected error");
   endtask
 
@@ -2409,6 +2727,13 @@ module mcq_ingress_buffer_tb;
     port_up = 1'b0;
     corrupt_cell = -1;
     corrupt_double_beat = -1;
+    flush_mask = '0;
+    flush_start = 0;
+    masked_outputs = '0;
+    avoid_outputs = '0;
+    foreach (drops_expected[c]) drops_expected[c] = 0;
+    foreach (drops_seen[c]) drops_seen[c] = 0;
+    flush.request <= '0;
     last_issue_voq = -1;
     directed_phase = -1;
     directed_abort_sop = 1'b0;

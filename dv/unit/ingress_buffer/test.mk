@@ -12,6 +12,7 @@ INGRESS_BUFFER_FILES := \
 	rtl/if/mcq_mcast_head_if.sv \
 	rtl/if/mcq_beat_if.sv \
 	rtl/if/mcq_event_if.sv \
+	rtl/if/mcq_flush_if.sv \
 	rtl/common/mcq_secded_enc.sv \
 	rtl/common/mcq_secded_dec.sv \
 	rtl/common/mcq_fifo.sv \
@@ -41,6 +42,7 @@ INGRESS_BUFFER_FILES := \
 	rtl/ingress/mcq_ingress_buffer_read.sv \
 	rtl/ingress/mcq_ingress_buffer_mcast.sv \
 	rtl/ingress/mcq_ingress_order.sv \
+	rtl/ingress/mcq_ingress_flush.sv \
 	rtl/ingress/mcq_ingress_buffer.sv \
 	rtl/common/mcq_fifo_chk.sv \
 	rtl/common/mcq_ram_1p_chk.sv \
@@ -175,3 +177,29 @@ ingress_buffer_order_p8_FILES := $(INGRESS_BUFFER_FILES)
 ingress_buffer_order_p8_CPP :=
 ingress_buffer_order_p8_DEFINES := MCQ_NUM_PORTS=8
 ingress_buffer_order_p8_ARGS := +test=order +seed=order_walk_8p +cycles=40000 +verilator+quiet
+
+# Port disable flush: drains of one and two outputs' VOQs beside matchings and
+# arrivals, and re-initialization of the whole input with multicast queued
+UNIT_TESTS += ingress_buffer_flush_drain_p8
+ingress_buffer_flush_drain_p8_BUILD := ingress/buffer_p8
+ingress_buffer_flush_drain_p8_TOP := mcq_ingress_buffer_tb
+ingress_buffer_flush_drain_p8_FILES := $(INGRESS_BUFFER_FILES)
+ingress_buffer_flush_drain_p8_CPP :=
+ingress_buffer_flush_drain_p8_DEFINES := MCQ_NUM_PORTS=8
+ingress_buffer_flush_drain_p8_ARGS := +test=flush_drain +seed=flush_drain_8p +cycles=20000 +verilator+quiet
+
+UNIT_TESTS += ingress_buffer_flush_reinit_p8
+ingress_buffer_flush_reinit_p8_BUILD := ingress/buffer_p8
+ingress_buffer_flush_reinit_p8_TOP := mcq_ingress_buffer_tb
+ingress_buffer_flush_reinit_p8_FILES := $(INGRESS_BUFFER_FILES)
+ingress_buffer_flush_reinit_p8_CPP :=
+ingress_buffer_flush_reinit_p8_DEFINES := MCQ_NUM_PORTS=8
+ingress_buffer_flush_reinit_p8_ARGS := +test=flush_reinit +seed=flush_reinit_8p +cycles=20000 +verilator+quiet
+
+UNIT_TESTS += ingress_buffer_flush_order_p8
+ingress_buffer_flush_order_p8_BUILD := ingress/buffer_p8
+ingress_buffer_flush_order_p8_TOP := mcq_ingress_buffer_tb
+ingress_buffer_flush_order_p8_FILES := $(INGRESS_BUFFER_FILES)
+ingress_buffer_flush_order_p8_CPP :=
+ingress_buffer_flush_order_p8_DEFINES := MCQ_NUM_PORTS=8
+ingress_buffer_flush_order_p8_ARGS := +test=flush_order +seed=flush_order_8p +cycles=20000 +verilator+quiet
