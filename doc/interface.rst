@@ -401,7 +401,11 @@ Clearing ``PORT_CTRL.ENABLE`` of port ``p`` starts the disable sequence of
        latter to their senders. Each discarded cell is counted once in
        ``FLUSH_DROPS`` of the port and class where it was stored.
      - output queue: at most one cycle per cell of its fullest class, plus a
-       few cycles of handshake
+       few cycles of handshake. Input ``p``: once its last cell in progress
+       has been stored, one cycle to clear the buffer and one cycle per
+       discarded cell to count it. Other inputs: one cell for ``p`` every two
+       cycles in which the input is not matched, and one cycle per cell to
+       count it
    * - 4
      - ``PORT_STATUS.DISABLED`` of ``p`` is set.
      -
@@ -423,13 +427,15 @@ effect. Enabling the port starts it empty, with its transmit credits loaded
 from ``TX_CREDITS`` and its lossless credits advertised as under "Credits and
 port_up".
 
-.. note::
-
-   The input-buffer part of step 3 is not built yet. The input buffers answer
-   the flush request at once and discard nothing, so cells queued at input
-   ``p`` and cells at other inputs for output ``p`` stay queued while ``p``
-   is down and are sent after ``p`` is enabled again. The output-queue part,
-   the transmit side and the counting are built.
+The input buffer of ``p`` discards its cells in one step, unicast and
+multicast alike, and starts again empty with all 1,024 cells free, including
+any free-list address lost to an uncorrectable error. Every other input drains
+its cells for output ``p`` at up to one cell per matching, using the matchings
+in which it sends nothing. An input that is matched in every matching for
+other outputs therefore holds step 3 of ``p`` until it has a free matching.
+By design, an input with ``n`` cells for ``p`` and no other matchings
+finishes its part in about ``2n`` cycles plus a few cycles of handshake. This
+bound follows from the drain rate and was not measured.
 
 Multicast
 ---------

@@ -79,9 +79,12 @@ top-level tests of `make test` (8-port and 32-port builds):
   sent, strict priority plus DWRR, downstream credits and rate pacing from 25
   to 200 Gb/s.
 - Port disable as a sequence (mask, drain of matchings in flight, flush,
-  `PORT_STATUS.DISABLED`), with the output queue emptied and its cells
-  counted in `FLUSH_DROPS`. The input-buffer part of the flush is not built
-  (see Known issues).
+  `PORT_STATUS.DISABLED`). The flush empties the output queue, clears the
+  disabled port's input buffer and admission in one step, and drains the
+  cells for the port at every other input through the dequeue path in the
+  matchings that input leaves unused, returning their lossless credits.
+  Every discarded cell, and every multicast copy lost to a port that is
+  down, is counted in `FLUSH_DROPS`.
 - APB4 registers, 48-bit counters fed by per-counter accumulators,
   interrupts, and error logs of the first corrected and uncorrectable error
   per source (input-buffer data, input-buffer pointers, output-queue data)
@@ -162,13 +165,11 @@ in `dv/top/README.rst`.
 
 ## Known issues
 
-- The input-buffer part of the port-disable flush is not built. The input
-  buffers acknowledge the flush request at once and discard nothing, so cells
-  queued at a disabled input, and cells for it at other inputs, stay queued
-  and leave after the port is enabled again. Tests `port_disable_full`,
-  `port_disable_full8`, `port_disable_several` and `port_up_link_delay`
-  fail on it. Multicast outputs removed because their port is down are not
-  counted in `FLUSH_DROPS` (`mcast_mix_down_8p`).
+- The input-buffer drain of a port disable uses only the matchings in which
+  an input sends nothing, so an input matched in every matching for other
+  outputs holds the disable in step 3. Each input reports at most one flush
+  drop per cycle, so multicast cells whose fanouts name many ports that are
+  down can outpace the count for a while.
 - Link-pointer quarantine, the reclaim walk and the return of lost free-list
   addresses on re-enable are not built. A double-bit link-pointer error frees
   an address twice and trips the buffer checker (`ecc_ib_link`).
