@@ -804,6 +804,7 @@ module tb_request_agg;
     reset_models();
 
     drv_inc_valid <= '0;
+    drv_flush <= '0;
     drv_inc_voq <= '0;
     issue.valid <= 1'b0;
     snapshot.hold_valid <= '0;
