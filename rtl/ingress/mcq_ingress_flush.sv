@@ -176,7 +176,7 @@ module mcq_ingress_flush
   end
 
   // Outputs stripped from a multicast cell at arrival count once the cell is
-  // admitted and complete
+  // admitted and complete. The verdict may come with the last beat.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open_admitted  <= 1'b0;
@@ -187,7 +187,8 @@ module mcq_ingress_flush
       end else if (cell_admitted) begin
         open_admitted <= 1'b1;
       end
-      stripped_valid <= cell_complete && open_valid && open_admitted && (open_stripped != '0);
+      stripped_valid <= cell_complete && open_valid && (open_admitted || cell_admitted)
+          && (open_stripped != '0);
     end
   end
 
