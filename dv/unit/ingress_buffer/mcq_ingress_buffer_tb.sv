@@ -634,6 +634,13 @@ module mcq_ingress_buffer_tb;
       record_of.data[b][31:0]  = record_of.id;
       record_of.data[b][39:32] = 8'(b);
     end
+    // The header keeps the fanout as sent, and the ingress port has taken the
+    // ports that are down out of info.fanout
+    if (record_of.info.mcast) begin
+      port_mask_t stripped;
+      stripped = chance(20) ? port_mask_t'(next_random(rng)) & ~record_of.info.fanout : '0;
+      record_of.data[0][HDR_FANOUT_LSB+:NUM_PORTS] = record_of.info.fanout | stripped;
+    end
     record_of.sop_cycle = -1;
     record_of.eop_cycle = -1;
     record_of.epoch = epoch;
@@ -1272,6 +1279,9 @@ module mcq_ingress_buffer_tb;
                cells[id].info.lossless);
         commit_order.push_back(id);
         if (cells[id].info.mcast) begin
+          drops_expected[cells[id].info.tclass] += $countones(
+              cells[id].data[0][HDR_FANOUT_LSB+:NUM_PORTS] & ~cells[id].info.fanout
+          );
           for (int j = 0; j < NUM_PORTS; j++) begin
             int v;
             if (!cells[id].info.fanout[j]) continue;
