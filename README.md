@@ -168,8 +168,12 @@ in `dv/top/README.rst`.
 - The input-buffer drain of a port disable uses only the matchings in which
   an input sends nothing, so an input matched in every matching for other
   outputs holds the disable in step 3. Each input reports at most one flush
-  drop per cycle, so multicast cells whose fanouts name many ports that are
-  down can outpace the count for a while.
+  drop per cycle, so a disabled input with many cells queued stays in step 3
+  for one cycle per cell, and multicast cells whose fanouts name many ports
+  that are down can outpace the count for a while. `port_up_link_delay`
+  fails on the first: its port does not come back within `PORT_UP_MIN` + 200
+  cycles of the enable. The 32-port `port_disable_full` was not run with the
+  input-buffer flush.
 - Link-pointer quarantine, the reclaim walk and the return of lost free-list
   addresses on re-enable are not built. A double-bit link-pointer error frees
   an address twice and trips the buffer checker (`ecc_ib_link`).
