@@ -81,26 +81,16 @@ module mcq_top
 
   assign port_up = cfg.port_up;
 
-  // Missing multicast copies for the flush drop counters
-  port_mask_t                 mcast_remove_valid;
-  class_t     [NUM_PORTS-1:0] mcast_remove_class;
-  port_mask_t [NUM_PORTS-1:0] mcast_remove_outputs;
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_mcast_remove
-    assign mcast_remove_valid[p]   = mcast_head[p].remove_valid;
-    assign mcast_remove_class[p]   = mcast_head[p].remove_class;
-    assign mcast_remove_outputs[p] = mcast_head[p].remove_outputs;
-  end
-
   // Per-port units
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     mcq_cell_if rx_cell ();
     mcq_admit_if admit ();
     mcq_oq_egress_if oq_egress ();
+    logic buffer_reinit;
+    logic admission_rst_n;
 
-    // The input buffer does not take part in a flush yet and acknowledges
-    // every request at once
-    assign flush[p].buffer_done = flush[p].request;
+    // A flush of this port clears admission together with the input buffer
+    assign admission_rst_n = core_rst_n && !buffer_reinit;
 
     mcq_ingress_port u_ingress_port (
         .clk     (clk),
@@ -119,7 +109,7 @@ module mcq_top
     mcq_admission u_admission (
         .clk            (clk),
         .port_id        (port_t'(p)),
-        .rst_n          (core_rst_n),
+        .rst_n          (admission_rst_n),
         .cfg            (cfg.unit),
         .rx_cell        (rx_cell.sink),
         .admit          (admit.admission),
@@ -140,7 +130,9 @@ module mcq_top
         .count     (sched_count[p].buffer),
         .readout   (readout[p].src),
         .mcast_head(mcast_head[p].buffer),
-        .events    (events[p].buffer_unit)
+        .flush     (flush[p].buffer),
+        .events    (events[p].buffer_unit),
+        .reinit    (buffer_reinit)
     );
 
     mcq_output_queue u_output_queue (
@@ -184,7 +176,8 @@ module mcq_top
       .count   (sched_count),
       .bp      (oq_bp),
       .snapshot(snapshot.agg),
-      .issue   (issue.sink)
+      .issue   (issue.sink),
+      .flush   (flush[0].request)
   );
 
   mcq_match_engine u_match_engine (
@@ -236,10 +229,7 @@ module mcq_top
       .irq                 (irq),
       .cfg                 (cfg.csr),
       .events              (events),
-      .flush               (flush),
-      .mcast_remove_valid  (mcast_remove_valid),
-      .mcast_remove_class  (mcast_remove_class),
-      .mcast_remove_outputs(mcast_remove_outputs)
+      .flush               (flush)
   );
 
 endmodule
