@@ -17,6 +17,11 @@ timeout --kill-after=10 "$timeout_seconds" "$binary" +verilator+rand+reset+2 "$@
 exit_code=$?
 elapsed=$(($(date +%s) - start))
 
+# CPU seconds of the run, user and system. The shell's own times must be
+# written from this shell, because a pipe would run them in a subshell.
+times > cpu_times
+cpu=$(awk 'NR == 2 { gsub(/[ms]/, " "); printf "%.1f", $1 * 60 + $2 + $3 * 60 + $4 }' cpu_times)
+
 # Verilator's own closing report lines start with "- " and are not the test's
 last_line=$(grep -v '^- ' run.log | sed '/^[[:space:]]*$/d' | tail -n 1)
 
@@ -30,5 +35,5 @@ else
   outcome="PASS"
 fi
 
-echo "$outcome|$elapsed" > result
+echo "$outcome|$elapsed|$cpu" > result
 echo "${outcome%% *} $name"

@@ -31,8 +31,10 @@ for entry in "$@"; do
   build_name=${entry#*:}
   declared+="$test_name "
   seconds=0
+  cpu=-
   if [ -f "$build/$test_name/result" ]; then
-    IFS='|' read -r outcome seconds < "$build/$test_name/result"
+    IFS='|' read -r outcome seconds cpu < "$build/$test_name/result"
+    cpu=${cpu:--}
   elif [ -f "$build/$build_name/build.failed" ]; then
     outcome="NOBUILD log in $build/$build_name/build.log"
   else
@@ -42,21 +44,21 @@ for entry in "$@"; do
   if [ "$outcome" = "PASS" ]; then
     passed=$((passed + 1))
     if [ -n "${known_reason[$test_name]+set}" ]; then
-      printf '%-11s %-32s %5ss  passes although listed as known failing\n' PASS "$test_name" "$seconds"
+      printf '%-11s %-32s %5ss %7s cpu  passes although listed as known failing\n' PASS "$test_name" "$seconds" "$cpu"
     else
-      printf '%-11s %-32s %5ss\n' PASS "$test_name" "$seconds"
+      printf '%-11s %-32s %5ss %7s cpu\n' PASS "$test_name" "$seconds" "$cpu"
     fi
   else
     failed=$((failed + 1))
     if [ -n "${known_reason[$test_name]+set}" ]; then
-      printf '%-11s %-32s %5ss  %s (%s)\n' KNOWN-FAIL "$test_name" "$seconds" "$outcome" \
+      printf '%-11s %-32s %5ss %7s cpu  %s (%s)\n' KNOWN-FAIL "$test_name" "$seconds" "$cpu" "$outcome" \
         "${known_reason[$test_name]}"
     else
       case "$outcome" in
         NOBUILD* | "NOT RUN") detail=$outcome ;;
         *) detail="$outcome, log in $build/$test_name/run.log" ;;
       esac
-      printf '%-11s %-32s %5ss  %s\n' FAIL "$test_name" "$seconds" "$detail"
+      printf '%-11s %-32s %5ss %7s cpu  %s\n' FAIL "$test_name" "$seconds" "$cpu" "$detail"
       status=1
     fi
   fi

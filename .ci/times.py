@@ -1,0 +1,164 @@
+#!/usr/bin/env python3
+"""CPU seconds of a CI run and the wall time it would take on a quiet machine."""
+
+import argparse
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+VERILATOR_CPU = re.compile(r"- Verilator: Walltime .*; cpu ([0-9.]+) s")
+SLOW_BUILDS = ("top32", "top8")
+
+
+def child_seconds(path):
+    """User plus system seconds of the children from a saved 'times' output."""
+    lines = path.read_text().split("\n")
+    if len(lines) < 2:
+        return None
+    fields = re.findall(r"(\d+)m([0-9.]+)s", lines[1])
+    return sum(int(minutes) * 60 + float(seconds) for minutes, seconds in fields)
+
+
+def read_builds(build):
+    """Verilator and C++ seconds of every model in the build folder."""
+    builds = {}
+    for times in sorted(build.rglob("build.times")):
+        folder = times.parent
+        if "mutants" in folder.relative_to(build).parts:
+            continue
+        total = child_seconds(times)
+        log = folder / "build.log"
+        verilate = 0.0
+        if log.exists():
+            found = VERILATOR_CPU.findall(log.read_text(errors="replace"))
+            verilate = float(found[-1]) if found else 0.0
+        builds[folder.relative_to(build).as_posix()] = (verilate, max(0.0, total - verilate))
+    return builds
+
+
+def read_tests(build, pairs):
+    tests = {}
+    for test, folder in pairs.items():
+        result = build / test / "result"
+        if not result.exists():
+            continue
+        fields = result.read_text().strip().split("|")
+        if len(fields) >= 3 and fields[2] not in ("", "-"):
+            tests[test] = (folder, float(fields[2]))
+    return tests
+
+
+def read_checks(build):
+    checks = {}
+    for times in sorted(list((build / "lint").glob("*.times")) + list((build / "elab").glob("*.times"))):
+        checks[f"{times.parent.name}/{times.stem}"] = child_seconds(times)
+    return checks
+
+
+def simulate(cores, serial, builds, tests):
+    """Makespan in seconds of list scheduling on the given cores. Serial tasks
+    take one core each, a model's Verilator run is serial and its C++ compile
+    may take every free core. Tests wait for their model. Order follows make:
+    the slow models first, then the checks, then the rest in name order."""
+    order = [name for name in SLOW_BUILDS if name in builds]
+    order += sorted(name for name in builds if name not in SLOW_BUILDS)
+    pending = []
+    for name in order:
+        pending.append(("verilate", name, builds[name][0]))
+    for name, seconds in serial.items():
+        pending.insert(2, ("check", name, seconds))
+    compile_left = {name: builds[name][1] for name in builds}
+    verilated = set()
+    built = set()
+    test_queue = sorted(tests.items(), key=lambda item: (order.index(item[1][0]) if item[1][0] in order else len(order)))
+    running = []
+    time = 0.0
+    step = 1.0
+    while pending or running or test_queue or any(compile_left[name] > 0 for name in verilated - built):
+        # Finish serial work and compiles
+        running = [(kind, name, left - step) for kind, name, left in running]
+        for kind, name, left in running:
+            if left <= 0 and kind == "verilate":
+                verilated.add(name)
+        running = [task for task in running if task[2] > 0]
+        for name in list(verilated - built):
+            if compile_left[name] <= 0:
+                built.add(name)
+        free = cores - len(running)
+        # Serial tasks in order, tests as their models appear
+        while free > 0 and pending:
+            running.append(pending.pop(0))
+            free -= 1
+        for item in list(test_queue):
+            if free <= 0:
+                break
+            test, (folder, seconds) = item
+            if folder in built or folder not in builds:
+                running.append(("test", test, seconds))
+                test_queue.remove(item)
+                free -= 1
+        # Remaining cores compile
+        for name in order:
+            if free <= 0:
+                break
+            if name in verilated and name not in built and compile_left[name] > 0:
+                compile_left[name] -= free * step
+                free = 0
+        time += step
+        if time > 10 * 24 * 3600:
+            sys.exit("times: the schedule does not finish")
+    return time
+
+
+def minutes(seconds):
+    return f"{seconds / 60:.1f} min"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--cores", default="8,2")
+    args = parser.parse_args()
+    root = Path(__file__).resolve().parent.parent
+    build = root / args.build
+
+    listing = subprocess.run(
+        ["make", "--no-print-directory", "-s", "-C", str(root), "list-builds"],
+        capture_output=True, text=True, check=True,
+    ).stdout
+    tests_declared = subprocess.run(
+        ["make", "--no-print-directory", "-s", "-C", str(root), "list-tests"],
+        capture_output=True, text=True, check=True,
+    ).stdout.split()
+    pairs = dict(line.split(":", 1) for line in listing.splitlines() if ":" in line)
+    pairs = {test: pairs[test] for test in tests_declared if test in pairs}
+
+    builds = read_builds(build)
+    tests = read_tests(build, pairs)
+    checks = read_checks(build)
+    missing = [test for test in pairs if test not in tests]
+    unbuilt = sorted({pairs[test] for test in pairs} - set(builds))
+
+    print(f"{'model':<28}{'verilate':>10}{'compile':>10}{'tests':>10}  CPU seconds")
+    for name in sorted(builds, key=lambda name: -sum(builds[name])):
+        test_seconds = sum(seconds for folder, seconds in tests.values() if folder == name)
+        print(f"{name:<28}{builds[name][0]:>10.0f}{builds[name][1]:>10.0f}{test_seconds:>10.0f}")
+    for name, seconds in checks.items():
+        print(f"{name:<28}{seconds:>10.0f}")
+    total = sum(map(sum, builds.values())) + sum(seconds for _, seconds in tests.values()) + sum(checks.values())
+    print(f"total {minutes(total)} of CPU time")
+    slowest = sorted(tests.items(), key=lambda item: -item[1][1])[:8]
+    print("longest tests: " + ", ".join(f"{test} {seconds:.0f} s" for test, (_, seconds) in slowest))
+    if missing:
+        print(f"no CPU time for {len(missing)} tests (not run, or run before times were recorded)")
+    if unbuilt:
+        print(f"no CPU time for the models {', '.join(unbuilt)}")
+    for cores in (int(count) for count in args.cores.split(",")):
+        print(f"lint, elab and test on {cores} quiet cores: about {minutes(simulate(cores, checks, builds, tests))}")
+    if missing or unbuilt:
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()
