@@ -75,14 +75,16 @@ lint-verilator-%: filelist-check
 	@verilator --lint-only -Wall --top-module $(TOP) $(WAIVERS_VLT) \
 	  $(addprefix +define+,$(lint_defines_$*)) $(addprefix -f ,$(lint_lists_$*)) \
 	  > $(BUILD)/lint/verilator_$*.log 2>&1 || \
-	  { cat $(BUILD)/lint/verilator_$*.log; echo "FAIL lint verilator $*"; exit 1; }
+	  { cat $(BUILD)/lint/verilator_$*.log; echo "FAIL lint verilator $*"; exit 1; }; \
+	  times > $(BUILD)/lint/verilator_$*.times
 
 lint-slang-%: filelist-check
 	@mkdir -p $(BUILD)/lint
 	@echo "LINT slang $*"
 	@slang $(SLANG_FLAGS) --top $(TOP) $(addprefix -D,$(lint_defines_$*)) \
 	  $(addprefix -f ,$(lint_lists_$*)) > $(BUILD)/lint/slang_$*.log 2>&1 || \
-	  { cat $(BUILD)/lint/slang_$*.log; echo "FAIL lint slang $*"; exit 1; }
+	  { cat $(BUILD)/lint/slang_$*.log; echo "FAIL lint slang $*"; exit 1; }; \
+	  times > $(BUILD)/lint/slang_$*.times
 
 # Elaboration: Yosys reads the design through slang and fails on a latch, a
 # combinational loop, or an undriven or multiply driven net. read_slang drives
@@ -109,12 +111,14 @@ elab-p%: filelist-check
 	@TMPDIR=/tmp TERM=xterm yosys -q -l $(BUILD)/elab/p$*.log -p '$(call ELAB_SCRIPT,$*)' \
 	  > /dev/null 2>&1 || \
 	  { grep -E "ERROR|Warning|Assert" $(BUILD)/elab/p$*.log | head -40; \
-	    echo "FAIL elab at $* ports, log in $(BUILD)/elab/p$*.log"; exit 1; }
+	    echo "FAIL elab at $* ports, log in $(BUILD)/elab/p$*.log"; exit 1; }; \
+	  times > $(BUILD)/elab/p$*.times
 
 # Tests. Every dv/unit/*/test.mk adds to UNIT_TESTS and dv/top/test.mk to
 # TOP_TESTS, with <t>_TOP, <t>_FILES, <t>_CPP, <t>_DEFINES, <t>_ARGS and
 # optionally <t>_BUILD and <t>_TIMEOUT.
 UNIT_TESTS :=
+UNIT_C_TESTS :=
 TOP_TESTS :=
 -include $(sort $(wildcard dv/unit/*/test.mk))
 -include dv/top/test.mk
@@ -147,17 +151,55 @@ build_owner = $(firstword $(foreach t,$(ALL_TESTS),$(if $(filter $(1),$(call tes
 # functions are split too, so the 32-port model compiles in parallel.
 BUILD_JOBS ?= $(JOBS)
 VERILATOR_SPLIT := 20000
+VERILATOR_FLAGS := --assert --timing -Wall -Wno-fatal -O2 --x-assign unique --x-initial unique
+VERILATOR_CFLAGS := -CFLAGS "-I$(CURDIR)/dv/top -I$(CURDIR)/dv/common"
 
-verilator_command = verilator $(if $(strip $($(1)_CPP)),--cc --exe,--main --exe) \
-	--assert --timing -Wall -Wno-fatal -O2 --x-assign unique --x-initial unique \
+# A model with its own C++ main is built with --cc, any other with --main
+model_kind = $(if $(strip $($(1)_CPP)),exe,main)
+model_kind_flags = $(if $(filter exe,$(1)),--cc --exe,--main --exe)
+
+verilator_command = verilator $(call model_kind_flags,$(call model_kind,$(1))) \
+	$(VERILATOR_FLAGS) \
 	--output-split $(VERILATOR_SPLIT) --output-split-cfuncs $(VERILATOR_SPLIT) \
 	-Mdir $(BUILD)/$(2) --top-module $($(1)_TOP) \
 	$(addprefix +define+,$($(1)_DEFINES)) \
 	$(addprefix -I,$(sort $(dir $(filter %.sv %.svh,$($(1)_FILES))))) \
-	-CFLAGS "-I$(CURDIR)/dv/top -I$(CURDIR)/dv/common" \
+	$(VERILATOR_CFLAGS) \
 	$($(1)_FILES) $($(1)_CPP)
 
-compile_command = $(MAKE) --no-print-directory -C $(BUILD)/$(2) -f V$($(1)_TOP).mk
+# Verilator's run-time library is compiled once for each kind of model, from
+# a stub with the models' flags, and linked into every model instead of being
+# compiled into each. The kinds differ because --main defines
+# VL_TIME_CONTEXT, which changes inline code in the run-time headers. A copy
+# of the tree (make mutants) sets VERILATOR_RUNTIME to this tree's libraries,
+# which it then only reads.
+VERILATOR_RUNTIME ?= $(CURDIR)/$(BUILD)/verilator_runtime
+RUNTIME_OBJECTS := verilated.o verilated_threads.o verilated_timing.o verilated_dpi.o
+runtime_library = $(VERILATOR_RUNTIME)/$(call model_kind,$(1))/libverilated.a
+runtime_command = verilator $(call model_kind_flags,$(1)) $(VERILATOR_FLAGS) -Mdir . \
+	--top-module mcq_runtime_stub mcq_runtime_stub.sv
+
+define runtime_rules
+$(VERILATOR_RUNTIME)/$(1)/build.cmd: FORCE
+	@mkdir -p $$(@D)
+	@echo '$(call runtime_command,$(1))' > $$@.$$$$$$$$; \
+	  cmp -s $$@.$$$$$$$$ $$@ || mv $$@.$$$$$$$$ $$@; rm -f $$@.$$$$$$$$
+
+$(VERILATOR_RUNTIME)/$(1)/libverilated.a: $(VERILATOR_RUNTIME)/$(1)/build.cmd
+	@echo "BUILD verilator runtime ($(1))"
+	@echo 'module mcq_runtime_stub; initial #1 $$$$finish; endmodule' > $$(@D)/mcq_runtime_stub.sv
+	+@cd $$(@D) && rm -f $$(@F) && $(call runtime_command,$(1)) > build.log 2>&1 && \
+	  $$(MAKE) --no-print-directory -f Vmcq_runtime_stub.mk $(RUNTIME_OBJECTS) $$(compile_jobs) \
+	  >> build.log 2>&1 && ar rcs $$(@F) $(RUNTIME_OBJECTS) || \
+	  { echo "NOBUILD verilator runtime ($(1)), log in $$(@D)/build.log"; exit 1; }; \
+	  times > build.times
+endef
+ifeq ($(origin VERILATOR_RUNTIME),file)
+$(foreach kind,main exe,$(eval $(call runtime_rules,$(kind))))
+endif
+
+compile_command = $(MAKE) --no-print-directory -C $(BUILD)/$(2) -f V$($(1)_TOP).mk \
+	VK_GLOBAL_OBJS= USER_LDLIBS=$(call runtime_library,$(1))
 compile_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(BUILD_JOBS))
 
 # Tests sharing a build must agree on what is compiled
@@ -166,23 +208,27 @@ $(foreach field,TOP FILES CPP DEFINES,$(if $(filter-out $(strip $($(2)_$(field))
 endef
 $(foreach t,$(ALL_TESTS),$(call check_shared_build,$(t),$(call build_owner,$(call test_build,$(t)))))
 
-# A build is redone when its command line or any source changes. Tests that
+# A build is redone when its command line, the run-time library or any source
+# changes. The model is removed when it is older than the library, because
+# Verilator's makefile would not link it again. Tests that
 # share a build can be started together (make -j test-a test-b), so the
 # Verilator run holds a lock on its folder.
 define build_rules
 $(BUILD)/$(1)/build.cmd: FORCE
 	@mkdir -p $(BUILD)/$(1)
-	@echo '$(call verilator_command,$(2),$(1)) && $(call compile_command,$(2),$(1))' > $$@.new
-	@cmp -s $$@.new $$@ || mv $$@.new $$@
-	@rm -f $$@.new
+	@echo '$(call verilator_command,$(2),$(1)) && $(call compile_command,$(2),$(1))' > $$@.$$$$$$$$; \
+	  cmp -s $$@.$$$$$$$$ $$@ || mv $$@.$$$$$$$$ $$@; rm -f $$@.$$$$$$$$
 
-$(BUILD)/$(1)/V$($(2)_TOP): $(BUILD)/$(1)/build.cmd $(wildcard $($(2)_FILES) $($(2)_CPP))
+$(BUILD)/$(1)/V$($(2)_TOP): $(BUILD)/$(1)/build.cmd $(call runtime_library,$(2)) \
+	  $(wildcard $($(2)_FILES) $($(2)_CPP))
 	@rm -f $(BUILD)/$(1)/build.failed
 	@echo "BUILD $(1)"
-	+@flock $(BUILD)/$(1)/build.lock sh -c '$(call verilator_command,$(2),$(1)) && \
+	+@flock $(BUILD)/$(1)/build.lock sh -c '{ [ $$@ -nt $(call runtime_library,$(2)) ] || rm -f $$@; } && \
+	  $(call verilator_command,$(2),$(1)) && \
 	  $(call compile_command,$(2),$(1)) $$(compile_jobs)' > $(BUILD)/$(1)/build.log 2>&1 || \
 	  { mkdir -p $(BUILD)/$(1); touch $(BUILD)/$(1)/build.failed; \
-	    echo "NOBUILD $(1), log in $(BUILD)/$(1)/build.log"; exit 1; }
+	    echo "NOBUILD $(1), log in $(BUILD)/$(1)/build.log"; exit 1; }; \
+	  times > $(BUILD)/$(1)/build.times
 endef
 $(foreach b,$(BUILDS),$(eval $(call build_rules,$(b),$(call build_owner,$(b)))))
 
@@ -201,12 +247,28 @@ $(foreach t,$(ALL_TESTS),$(eval $(call test_rules,$(t))))
 $(foreach t,$(UNIT_TESTS),$(eval unit-$(t): test-$(t)))
 .PHONY: $(addprefix unit-,$(UNIT_TESTS))
 
+# Plain C tests (<t>_SRC, <t>_CFLAGS) are compiled with the C compiler and
+# run like a model
+define c_test_rules
+$(BUILD)/$(1)/$(1): $($(1)_SRC)
+	@mkdir -p $$(@D)
+	@echo "BUILD $(1)"
+	@$(CC) $($(1)_CFLAGS) -o $$@ $$< > $(BUILD)/$(1)/build.log 2>&1 || \
+	  { touch $(BUILD)/$(1)/build.failed; echo "NOBUILD $(1), log in $(BUILD)/$(1)/build.log"; exit 1; }
+
+$(BUILD)/$(1)/result: $(BUILD)/$(1)/$(1)
+	@dv/run_test.sh $(1) $(CURDIR)/$(BUILD)/$(1)/$(1) $(TEST_TIMEOUT) $(CURDIR)/$(BUILD)/$(1)
+endef
+$(foreach t,$(UNIT_C_TESTS),$(eval $(call c_test_rules,$(t))))
+
 .PHONY: test
 test:
 	@[ -n "$(strip $(TESTS))" ] || { echo "FAIL test: no test is declared"; exit 1; }
-	@rm -f $(foreach t,$(TESTS),$(BUILD)/$(t)/result)
-	@$(MAKE) --no-print-directory -k $(TEST_JOBS) $(foreach t,$(call slow_first,$(TESTS)),$(BUILD)/$(t)/result) || true
-	@dv/test_summary.sh $(BUILD) $(KNOWN_FAILING) $(foreach t,$(TESTS),$(t):$(call test_build,$(t)))
+	@rm -f $(foreach t,$(TESTS) $(UNIT_C_TESTS),$(BUILD)/$(t)/result)
+	@$(MAKE) --no-print-directory -k $(TEST_JOBS) \
+	  $(foreach t,$(call slow_first,$(TESTS)) $(UNIT_C_TESTS),$(BUILD)/$(t)/result) || true
+	@dv/test_summary.sh $(BUILD) $(KNOWN_FAILING) \
+	  $(foreach t,$(TESTS),$(t):$(call test_build,$(t))) $(foreach t,$(UNIT_C_TESTS),$(t):$(t))
 
 # Full-length performance runs, outside CI because of their length
 .PHONY: perf
@@ -218,13 +280,19 @@ perf:
 
 .PHONY: list-tests
 list-tests:
-	@for t in $(TESTS); do echo $$t; done
+	@for t in $(TESTS) $(UNIT_C_TESTS); do echo $$t; done
+
+.PHONY: list-builds
+list-builds:
+	@$(foreach t,$(ALL_TESTS),echo $(t):$(call test_build,$(t));)
 
 # Mutants: deliberate test bugs, each applied to a copy of the tree. The
-# copies run as separate makes, one per job slot, so each compiles alone.
+# catching tests first run unchanged in this tree and its build folder. The
+# copies then build from one make that joins the caller's job slots (or has
+# JOBS of its own), so all their compiles share the machine.
 .PHONY: mutants
 mutants:
-	@BUILD_JOBS=1 python3 dv/mutants/run.py --jobs $(JOBS)
+	+@python3 dv/mutants/run.py --build $(BUILD) --jobs $(JOBS)
 
 # Formal proofs are written in formal/formal.mk
 include formal/formal.mk
