@@ -5,9 +5,11 @@ import argparse
 import concurrent.futures
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -17,6 +19,9 @@ WAIVER_LIMIT = 2
 # A waived survivor must be proved equivalent to the original at these sizes
 EQY_PORTS = (4, 32)
 EQY_DEPTH = 2
+# A killed row that the same proof must find not equivalent, as a check that
+# the flow can fail
+EQY_CONTROL = "m015"
 # Builds of a top-level test can take several minutes on top of the test's
 # own time-out, which the Makefile applies to the run alone
 WALL_CLOCK_SECONDS = 2400
@@ -65,32 +70,25 @@ def copy_tree(root, target):
     shutil.copytree(root, target, ignore=COPY_IGNORE, symlinks=True)
 
 
-def run_test(tree, test):
-    """Builds and runs one test in a copy. Returns (outcome, detail)."""
-    # The copy's make must not join the job server of the make that called us
-    environment = {
-        key: value
-        for key, value in os.environ.items()
-        if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")
-    }
-    try:
-        with (tree / "mutant.log").open("w") as log:
-            subprocess.run(
-                ["make", "--no-print-directory", "-C", str(tree), f"test-{test}"],
-                stdout=log,
-                stderr=subprocess.STDOUT,
-                env=environment,
-                timeout=WALL_CLOCK_SECONDS,
-                check=False,
-            )
-    except subprocess.TimeoutExpired:
-        return "timeout", f"no result within {WALL_CLOCK_SECONDS} s"
-    build = tree / "build"
-    # Build folders may be nested (ingress/buffer_p4)
-    if any(build.rglob("build.failed")):
-        return "nobuild", "the copy does not build"
-    result = build / test / "result"
+def make_environment(jobs):
+    """Environment and job flag for a child make. A child started under a
+    make -j joins that make's job server, so the builds of all mutants share
+    one set of job slots. Without a job server the child gets -j of its own."""
+    environment = dict(os.environ)
+    if "jobserver" in environment.get("MAKEFLAGS", ""):
+        return environment, []
+    for key in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL"):
+        environment.pop(key, None)
+    return environment, [f"-j{jobs}"]
+
+
+def read_result(tree, build, test):
+    """(outcome, detail) of one test from its result file in a tree."""
+    result = tree / build / test / "result"
     if not result.exists():
+        # Build folders may be nested (ingress/buffer_p4)
+        if any((tree / build).rglob("build.failed")):
+            return "nobuild", "the tree does not build"
         return "error", f"no result file for {test}"
     outcome = result.read_text().split("|", 1)[0].strip()
     if outcome == "PASS":
@@ -100,17 +98,82 @@ def run_test(tree, test):
     return "fail", outcome
 
 
-def run_mutant(root, work, row):
-    """Applies one fault to a fresh copy and runs its catching test there."""
-    tree = work / row["id"]
-    copy_tree(root, tree)
-    line = apply_mutant(tree, row)
-    if line is None:
-        return "gone", "line is gone", None
+def run_baseline(root, build, tests, jobs):
+    """Runs the catching tests in the working tree itself, which is the
+    unchanged tree, so their models are the ones make test has built."""
+    for test in tests:
+        (root / build / test / "result").unlink(missing_ok=True)
+    environment, job_flag = make_environment(jobs)
+    with (root / build / "mutants" / "baseline.log").open("w") as log:
+        subprocess.run(
+            ["make", "--no-print-directory", "-k", *job_flag, "-C", str(root), f"BUILD={build}"]
+            + [f"{build}/{test}/result" for test in tests],
+            stdout=log,
+            stderr=subprocess.STDOUT,
+            env=environment,
+            check=False,
+        )
+    return {test: read_result(root, build, test) for test in tests}
 
-    outcome, detail = run_test(tree, row["catching test"])
-    status = {"pass": "survived", "fail": "killed"}.get(outcome, outcome)
-    return status, detail, line
+
+def build_cost(root, build, test_builds, test):
+    """Bytes of generated C++ in the catching test's model, which orders the
+    mutants so that the longest builds start first."""
+    folder = root / build / test_builds.get(test, test)
+    return sum(path.stat().st_size for path in folder.glob("*.cpp"))
+
+
+def list_test_builds(root, build):
+    """Build folder of every declared test, from the Makefile."""
+    result = subprocess.run(
+        ["make", "--no-print-directory", "-s", "-C", str(root), f"BUILD={build}", "list-builds"],
+        capture_output=True,
+        text=True,
+        env=make_environment(1)[0],
+        check=False,
+    )
+    pairs = (line.split(":", 1) for line in result.stdout.splitlines() if ":" in line)
+    return {test: folder for test, folder in pairs}
+
+
+# The copies link the run-time library that the baseline built in this tree
+MUTANT_RULE = """
+{id}:
+\t+@timeout --kill-after=10 {seconds} $(MAKE) --no-print-directory -C {id} BUILD=build \\
+\t  VERILATOR_RUNTIME={runtime} build/{test}/result > {id}/mutant.log 2>&1 || \\
+\t  echo "$$?" > {id}/make.status
+"""
+
+
+def run_mutants(work, rows, jobs, runtime):
+    """Builds and runs every applied mutant from one make, so the copies
+    share the job slots. The rows come in the order they should start."""
+    lines = [".PHONY: all " + " ".join(row["id"] for row in rows), "all: " + " ".join(row["id"] for row in rows)]
+    for row in rows:
+        lines.append(
+            MUTANT_RULE.format(
+                id=row["id"], test=row["catching test"], seconds=WALL_CLOCK_SECONDS, runtime=runtime
+            )
+        )
+    makefile = work / "mutants.mk"
+    makefile.write_text("\n".join(lines) + "\n")
+    environment, job_flag = make_environment(jobs)
+    subprocess.run(
+        ["make", "--no-print-directory", "-k", *job_flag, "-C", str(work), "-f", "mutants.mk", "all"],
+        env=environment,
+        check=False,
+    )
+
+
+def mutant_verdict(work, row):
+    """Status and detail of one mutant after its make has run."""
+    tree = work / row["id"]
+    status_file = tree / "make.status"
+    code = status_file.read_text().strip() if status_file.exists() else "0"
+    if code in ("124", "137"):
+        return "timeout", f"no result within {WALL_CLOCK_SECONDS} s"
+    outcome, detail = read_result(tree, "build", row["catching test"])
+    return {"pass": "survived", "fail": "killed"}.get(outcome, outcome), detail
 
 
 def apply_mutant(tree, row):
@@ -192,15 +255,17 @@ def prove_equivalent(root, work, row, ports):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--root", type=Path, default=draw.HERE.parent.parent)
+    parser.add_argument("--build", default=os.environ.get("BUILD", "build"), help="build folder")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--ids", help="comma-separated row ids to run, whatever their unit")
     parser.add_argument("--no-record", action="store_true", help="leave mutants.tsv as it is")
     args = parser.parse_args()
 
+    started = time.monotonic()
     root = args.root.resolve()
     mutant_dir = root / "dv" / "mutants"
     table_path = mutant_dir / draw.TABLE_NAME
-    work = root / os.environ.get("BUILD", "build") / "mutants"
+    work = root / args.build / "mutants"
     failures = []
 
     if not table_path.exists():
@@ -233,46 +298,68 @@ def main():
     if missing:
         sys.exit(f"FAIL mutants: no catching test for {', '.join(missing)}")
 
-    work.mkdir(parents=True, exist_ok=True)
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
 
     # Each catching test must pass on the unchanged tree, or a kill means nothing
     tests = sorted({row["catching test"] for row in selected})
-    print(f"baseline: {len(tests)} catching tests on an unchanged copy")
-    baseline = {}
+    print(f"baseline: {len(tests)} catching tests on the unchanged tree")
+    baseline = run_baseline(root, args.build, tests, args.jobs)
+    for test, (outcome, detail) in baseline.items():
+        if outcome != "pass":
+            failures.append(f"catching test {test} does not pass unchanged ({detail})")
 
-    def run_baseline(test):
-        tree = work / f"baseline_{test}"
-        copy_tree(root, tree)
-        return test, run_test(tree, test)
-
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test, (outcome, detail) in pool.map(run_baseline, tests):
-            baseline[test] = outcome
-            if outcome != "pass":
-                failures.append(f"catching test {test} does not pass unchanged ({detail})")
-
-    runnable = [row for row in selected if baseline[row["catching test"]] == "pass"]
-    print(f"running {len(runnable)} mutants with {args.jobs} jobs")
+    # Apply every fault to its own copy, then start the largest models first
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_mutant, root, work, row): row for row in runnable}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            results[row["id"]] = future.result()
+    runnable = []
+    for row in selected:
+        if baseline[row["catching test"]][0] != "pass":
+            continue
+        tree = work / row["id"]
+        copy_tree(root, tree)
+        line = apply_mutant(tree, row)
+        if line is None:
+            results[row["id"]] = ("gone", "line is gone", None)
+        else:
+            results[row["id"]] = (None, None, line)
+            runnable.append(row)
+    test_builds = list_test_builds(root, args.build)
+    runnable.sort(key=lambda row: -build_cost(root, args.build, test_builds, row["catching test"]))
+    print(f"running {len(runnable)} mutants in {args.jobs} job slots")
+    run_mutants(work, runnable, args.jobs, root / args.build / "verilator_runtime")
+    for row in runnable:
+        status, detail = mutant_verdict(work, row)
+        results[row["id"]] = (status, detail, results[row["id"]][2])
 
     # A waiver stands only with an equivalence proof of its own
     proofs = {}
-    for row in runnable:
-        if row["id"] in waivers and results[row["id"]][0] == "survived":
-            for ports in EQY_PORTS:
-                proved, detail = prove_equivalent(root, work, row, ports)
-                print(f"{row['id']}: {detail}")
-                if not proved:
-                    proofs[row["id"]] = detail
+    claims = [
+        (row, ports)
+        for row in runnable
+        if row["id"] in waivers and results[row["id"]][0] == "survived"
+        for ports in EQY_PORTS
+    ]
+    control = next((row for row in rows if row["id"] == EQY_CONTROL), None)
+    if claims:
+        if control is None:
+            failures.append(f"the control row {EQY_CONTROL} of the equivalence flow is not in the table")
+        else:
+            claims.append((control, EQY_PORTS[0]))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        outcomes = pool.map(lambda claim: (claim[0], prove_equivalent(root, work, *claim)), claims)
+        for row, (proved, detail) in outcomes:
+            print(f"{row['id']}: {detail}")
+            if row is control:
+                if proved:
+                    failures.append(f"eqy proved the killed control row {EQY_CONTROL} equivalent")
+            elif not proved:
+                proofs[row["id"]] = detail
 
     # Table
     print(f"Deliberate test bugs, each applied to a copy of the tree under {work.relative_to(root)}/")
     print(f"{'id':<6}{'unit':<10}{'status':<10}{'catching test':<26}file:line  old -> new")
+    counts = {}
     for row in selected:
         if row["id"] not in results:
             status, detail, line = "not run", "baseline failed", None
@@ -284,6 +371,7 @@ def main():
         else:
             shown = status
         place = f"{row['file']}:{line or row['line']}"
+        counts[shown] = counts.get(shown, 0) + 1
         print(f"{row['id']:<6}{row['unit']:<10}{shown:<10}{row['catching test']:<26}{place}")
         print(f"{'':<16}- {row['old text']}")
         print(f"{'':<16}+ {row['new text'] or '(line removed)'}")
@@ -300,10 +388,13 @@ def main():
             if line and status not in draw.LEFT_STATUSES:
                 row["line"] = str(line)
 
-    counts = {}
-    for row in selected:
-        counts[row["status"]] = counts.get(row["status"], 0) + 1
     print(", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
+
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(
+        f"mutant stage: {time.monotonic() - started:.0f} s wall, "
+        f"{usage.ru_utime + usage.ru_stime:.0f} s CPU in {args.jobs} job slots"
+    )
 
     if not args.no_record:
         draw.write_table(table_path, rows)
