@@ -82,13 +82,13 @@ def make_environment(jobs):
     return environment, [f"-j{jobs}"]
 
 
-def read_result(tree, build, test):
-    """(outcome, detail) of one test from its result file in a tree."""
+def read_result(tree, build, test, folder):
+    """(outcome, detail) of one test from its result file in a tree. The
+    model's folder may be nested (ingress/buffer_p4)."""
     result = tree / build / test / "result"
     if not result.exists():
-        # Build folders may be nested (ingress/buffer_p4)
-        if any((tree / build).rglob("build.failed")):
-            return "nobuild", "the tree does not build"
+        if (tree / build / folder / "build.failed").exists():
+            return "nobuild", f"{folder} does not build"
         return "error", f"no result file for {test}"
     outcome = result.read_text().split("|", 1)[0].strip()
     if outcome == "PASS":
@@ -98,7 +98,7 @@ def read_result(tree, build, test):
     return "fail", outcome
 
 
-def run_baseline(root, build, tests, jobs):
+def run_baseline(root, build, tests, jobs, test_builds):
     """Runs the catching tests in the working tree itself, which is the
     unchanged tree, so their models are the ones make test has built."""
     for test in tests:
@@ -113,7 +113,7 @@ def run_baseline(root, build, tests, jobs):
             env=environment,
             check=False,
         )
-    return {test: read_result(root, build, test) for test in tests}
+    return {test: read_result(root, build, test, test_builds.get(test, test)) for test in tests}
 
 
 def build_cost(root, build, test_builds, test):
@@ -165,14 +165,15 @@ def run_mutants(work, rows, jobs, runtime):
     )
 
 
-def mutant_verdict(work, row):
+def mutant_verdict(work, row, test_builds):
     """Status and detail of one mutant after its make has run."""
     tree = work / row["id"]
     status_file = tree / "make.status"
     code = status_file.read_text().strip() if status_file.exists() else "0"
     if code in ("124", "137"):
         return "timeout", f"no result within {WALL_CLOCK_SECONDS} s"
-    outcome, detail = read_result(tree, "build", row["catching test"])
+    test = row["catching test"]
+    outcome, detail = read_result(tree, "build", test, test_builds.get(test, test))
     return {"pass": "survived", "fail": "killed"}.get(outcome, outcome), detail
 
 
@@ -305,7 +306,8 @@ def main():
     # Each catching test must pass on the unchanged tree, or a kill means nothing
     tests = sorted({row["catching test"] for row in selected})
     print(f"baseline: {len(tests)} catching tests on the unchanged tree")
-    baseline = run_baseline(root, args.build, tests, args.jobs)
+    test_builds = list_test_builds(root, args.build)
+    baseline = run_baseline(root, args.build, tests, args.jobs, test_builds)
     for test, (outcome, detail) in baseline.items():
         if outcome != "pass":
             failures.append(f"catching test {test} does not pass unchanged ({detail})")
@@ -324,12 +326,11 @@ def main():
         else:
             results[row["id"]] = (None, None, line)
             runnable.append(row)
-    test_builds = list_test_builds(root, args.build)
     runnable.sort(key=lambda row: -build_cost(root, args.build, test_builds, row["catching test"]))
     print(f"running {len(runnable)} mutants in {args.jobs} job slots")
     run_mutants(work, runnable, args.jobs, root / args.build / "verilator_runtime")
     for row in runnable:
-        status, detail = mutant_verdict(work, row)
+        status, detail = mutant_verdict(work, row, test_builds)
         results[row["id"]] = (status, detail, results[row["id"]][2])
 
     # A waiver stands only with an equivalence proof of its own
