@@ -20,12 +20,13 @@ def child_seconds(path):
     return sum(int(minutes) * 60 + float(seconds) for minutes, seconds in fields)
 
 
-def read_builds(build):
-    """Verilator and C++ seconds of every model in the build folder."""
+def read_builds(build, folders):
+    """Verilator and C++ seconds of the given models and the run-time library."""
     builds = {}
-    for times in sorted(build.rglob("build.times")):
-        folder = times.parent
-        if "mutants" in folder.relative_to(build).parts:
+    for name in sorted(folders) + ["verilator_runtime/main", "verilator_runtime/exe"]:
+        folder = build / name
+        times = folder / "build.times"
+        if not times.exists():
             continue
         total = child_seconds(times)
         log = folder / "build.log"
@@ -33,7 +34,7 @@ def read_builds(build):
         if log.exists():
             found = VERILATOR_CPU.findall(log.read_text(errors="replace"))
             verilate = float(found[-1]) if found else 0.0
-        builds[folder.relative_to(build).as_posix()] = (verilate, max(0.0, total - verilate))
+        builds[name] = (verilate, max(0.0, total - verilate))
     return builds
 
 
@@ -134,7 +135,7 @@ def main():
     pairs = dict(line.split(":", 1) for line in listing.splitlines() if ":" in line)
     pairs = {test: pairs[test] for test in tests_declared if test in pairs}
 
-    builds = read_builds(build)
+    builds = read_builds(build, set(pairs.values()))
     tests = read_tests(build, pairs)
     checks = read_checks(build)
     missing = [test for test in pairs if test not in tests]
