@@ -107,12 +107,46 @@ make lint test elab mutants
 | `formal` | SymbiYosys proofs at four ports (`formal/README.rst`), outside CI |
 
 CI runs `bash .ci/run`, which checks the tools, installs any missing Debian
-package, and runs `make test lint elab` and then `make mutants`. Verilator
-writes split C++ that is compiled in the job slots of the calling make, and
-every model configuration is built once for all its tests. A test that
-fails because of a known design problem is listed in `dv/known_failing.txt`.
-It still runs and is reported, and it does not fail the target. The CI time
-on a quiet machine was not measured for this release (see Known issues).
+package, and runs `make -j$(nproc) test lint elab` and then
+`make -j$(nproc) mutants`. Verilator writes split C++ that is compiled in the
+job slots of the calling make, every model configuration is built once for
+all its tests, and Verilator's run-time library is compiled once and linked
+into every model. The mutant stage reruns its catching tests on the models
+that `make test` built and compiles the mutated copies in the same job slots.
+A test that fails because of a known design problem is listed in
+`dv/known_failing.txt`. It still runs and is reported, and it does not fail
+the target.
+
+Every build, test, lint and elaboration step records its CPU seconds, and
+`.ci/run` ends with `.ci/times.py`, which lists them and schedules them on 8
+and on 2 quiet cores. A full CI run has not been timed for this release. The
+machine was shared with other work at a load average near 30, and the run of
+the merged tree was stopped after 64 minutes of wall time, before the 32-port
+model had finished verilating. The estimate below is put together from the
+CPU times that were measured.
+
+| Part | CPU time | Measured by |
+| --- | --- | --- |
+| 29 unit-bench models (all but `match_engine_p32` and the two `request_agg` models), with the run-time library | 35.8 min, of which 2.3 min Verilator | `.ci/times.py` after `make BUILD=build-ci -j2` of the unit tests, stopped before the rest |
+| 14 unit tests that ran in that make | 0.3 to 3 s each | the same |
+| Verilator run-time library, once per model kind | 20 s each, where each model compiled its own before | the same |
+| 32-port model, Verilator | over 11.5 min, unfinished when the run stopped | process CPU time in the stopped run |
+| 32-port Verilator lint | over 11 min, unfinished | the same |
+| lint at 4 ports, slang lint, elab at 4 and 16 ports | 6.4 min | CPU time of make's finished children in the stopped run |
+| 8-port model, Verilator | 1.4 min | its build log |
+| 32-port model, C++ | about 50 min | `dv/top/README.rst`, measured before multicast |
+| mutant stage, 18 rows | an estimated 30 min (10 catching-test models, 18 mutated models, 5 eqy proofs) | the per-model CPU times above and the eqy runs of m016, m018 and m015 |
+
+On 8 quiet cores the 32-port model is the critical path. Its Verilator run
+takes over 11.5 minutes on one core and its C++ at least 6 more on eight, so
+no 32-port top-level test can start before about 18 minutes. We estimate 25
+to 35 minutes for lint, elab and test and 5 to 8 more for the mutants. On 2
+cores the sum of the CPU times decides. The rows above come to about 2.4 CPU
+hours. The parts with no CPU figure yet (the 8-port model's C++, the
+remaining unit models, the 32-port matching-engine bench and the 8- and
+32-port top-level tests) add an estimated 1.5 to 2.3 CPU hours. CI on 2
+cores would then take about 2 to 2.4 hours, at or over the two-hour limit.
+These are estimates from the figures in the table, not a timed run.
 
 ## Measured results
 
@@ -205,10 +239,16 @@ in `dv/top/README.rst`.
 - Mutants: m009 is killed by `csr_short_reset_p4`, m016 and m018 are waived
   with eqy equivalence proofs, and m017 and m019 left the table because they
   do not build. m027 in admission is equivalent but over the two-waiver
-  limit, so the ingress share stays out of CI.
-- CI time was not measured on a quiet machine. The 32-port matching-engine
-  bench and request aggregation's checker generate single C++ functions of
-  several megabytes, which compile for over 20 minutes in about 10 GB.
+  limit, so the ingress share stays out of CI. The earlier count line
+  "16 killed, 2 survived" counted the two waived rows as survivors, and it
+  now reads "16 killed, 2 waived". The proofs of m016 and m018 pass at 4 and
+  32 ports, and the control proof of the killed row m015 fails as it should.
+- CI time was not measured on a quiet machine (see Build and test). Verilating
+  the 32-port model takes over 11 CPU minutes, and so does the 32-port
+  Verilator lint, so lint, elab and test cannot finish in 15 minutes on 8
+  cores while those runs are serial. The 32-port matching-engine bench and
+  request aggregation's checker generate single C++ functions of several
+  megabytes, which compile for over 20 minutes in about 10 GB.
 - `make elab` reads the design at 16 and 4 ports. The 32-port run
   (`make elab-p32`) is not part of CI.
 - The bound checkers are not gated until the first reset has acted, so they
