@@ -135,7 +135,7 @@ CPU times that were measured.
 | lint at 4 ports, slang lint, elab at 4 and 16 ports | 6.4 min | CPU time of make's finished children in the stopped run |
 | 8-port model, Verilator | 1.4 min | its build log |
 | 32-port model, C++ | about 50 min | `dv/top/README.rst`, measured before multicast |
-| mutant stage, 18 rows | an estimated 30 min (10 catching-test models, 18 mutated models, 5 eqy proofs) | the per-model CPU times above and the eqy runs of m016, m018 and m015 |
+| mutant stage, 18 rows, after `make test` | an estimated 29 min: 21 min for the 18 mutated models (6 to 253 s each), under 1 min of tests and about 8 min for the five eqy proofs | CPU times of the 10 catching-test models and of four mutated ones in `make BUILD=build-ci/m JOBS=2 -j2 mutants`, which was stopped unfinished, and the eqy runs of m016, m018 and m015 |
 
 On 8 quiet cores the 32-port model is the critical path. Its Verilator run
 takes over 11.5 minutes on one core and its C++ at least 6 more on eight, so
