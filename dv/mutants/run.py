@@ -4,7 +4,6 @@
 import argparse
 import concurrent.futures
 import os
-import re
 import resource
 import shutil
 import subprocess
