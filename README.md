@@ -135,13 +135,13 @@ CPU times that were measured.
 | lint at 4 ports, slang lint, elab at 4 and 16 ports | 6.4 min | CPU time of make's finished children in the stopped run |
 | 8-port model, Verilator | 1.4 min | its build log |
 | 32-port model, C++ | about 50 min | `dv/top/README.rst`, measured before multicast |
-| mutant stage, 18 rows, after `make test` | an estimated 29 min: 21 min for the 18 mutated models (6 to 253 s each), under 1 min of tests and about 8 min for the five eqy proofs | CPU times of the 10 catching-test models and of four mutated ones in `make BUILD=build-ci/m JOBS=2 -j2 mutants`, which was stopped unfinished, and the eqy runs of m016, m018 and m015 |
+| mutant stage, 18 rows, after `make test` | about 31 min: 22.4 min measured for building the 18 mutated models, under 1 min of tests and an estimated 8 min for the five eqy proofs | `make BUILD=build-ci/m JOBS=2 -j2 mutants` (16 killed, m016 and m018 survived into their proofs), and the eqy runs of m016, m018 and m015 in `run.py` |
 
 On 8 quiet cores the 32-port model is the critical path. Its Verilator run
 takes over 11.5 minutes on one core and its C++ at least 6 more on eight, so
 no 32-port top-level test can start before about 18 minutes. We estimate 25
 to 35 minutes for lint, elab and test and 5 to 8 more for the mutants. On 2
-cores the sum of the CPU times decides. The rows above come to about 2.4 CPU
+cores the sum of the CPU times decides. The rows above come to about 2.5 CPU
 hours. The parts with no CPU figure yet (the 8-port model's C++, the
 remaining unit models, the 32-port matching-engine bench and the 8- and
 32-port top-level tests) add an estimated 1.5 to 2.3 CPU hours. CI on 2
