@@ -135,7 +135,7 @@ CPU times that were measured.
 | lint at 4 ports, slang lint, elab at 4 and 16 ports | 6.4 min | CPU time of make's finished children in the stopped run |
 | 8-port model, Verilator | 1.4 min | its build log |
 | 32-port model, C++ | about 50 min | `dv/top/README.rst`, measured before multicast |
-| mutant stage, 18 rows, after `make test` | about 31 min: 22.4 min measured for building the 18 mutated models, under 1 min of tests and an estimated 8 min for the five eqy proofs | `make BUILD=build-ci/m JOBS=2 -j2 mutants` (16 killed, m016 and m018 survived into their proofs), and the eqy runs of m016, m018 and m015 in `run.py` |
+| mutant stage, 18 rows | 37.5 min, of which 9.6 min built the catching-test models that CI takes from `make test`, so about 28 min in CI | `make BUILD=build-ci/m JOBS=2 -j2 mutants` (16 killed, 2 waived with passing proofs, the m015 control not equivalent, 43 min wall at a load near 30) |
 
 On 8 quiet cores the 32-port model is the critical path. Its Verilator run
 takes over 11.5 minutes on one core and its C++ at least 6 more on eight, so
