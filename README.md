@@ -141,7 +141,7 @@ On 8 quiet cores the 32-port model is the critical path. Its Verilator run
 takes over 11.5 minutes on one core and its C++ at least 6 more on eight, so
 no 32-port top-level test can start before about 18 minutes. We estimate 25
 to 35 minutes for lint, elab and test and 5 to 8 more for the mutants. On 2
-cores the sum of the CPU times decides. The rows above come to about 2.5 CPU
+cores the sum of the CPU times decides. The rows above come to about 2.4 CPU
 hours. The parts with no CPU figure yet (the 8-port model's C++, the
 remaining unit models, the 32-port matching-engine bench and the 8- and
 32-port top-level tests) add an estimated 1.5 to 2.3 CPU hours. CI on 2
