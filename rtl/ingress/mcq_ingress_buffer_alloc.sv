@@ -2,8 +2,8 @@
 // refused or aborted cell is reused first, then the bump counter hands out
 // addresses never used since reset, and after that the free list supplies
 // them. The free list is a FIFO of SECDED-coded addresses in a one-read
-// one-write RAM, read ahead into a two-entry prefetch so that an address is
-// ready in the cycle a first beat arrives.
+// one-write RAM, read ahead into a short prefetch so that an address is ready
+// in the cycle a first beat arrives.
 module mcq_ingress_buffer_alloc
   import mcq_pkg::*;
 (
@@ -29,7 +29,13 @@ module mcq_ingress_buffer_alloc
     output ecc_where_t ptr_where
 );
 
-  localparam int unsigned PREFETCH_DEPTH = 2;
+  // A run of bad free-list entries is skipped at one read per cycle while a
+  // cell can take an address every BEATS cycles, and a full prefetch of depth
+  // D lasts through a run of BEATS * (D - 1) - 1 entries. We size it for a run
+  // of IB_SPARE, the most the spares let us lose without refusing a cell that
+  // has a credit. The spares also keep the free list from running dry before
+  // any address is lost, so the prefetch is full when such a run begins.
+  localparam int unsigned PREFETCH_DEPTH = (IB_SPARE + BEATS) / BEATS + 1;
   localparam int unsigned RECYCLE_DEPTH = 2;
   localparam int unsigned PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
   localparam int unsigned RECYCLE_COUNT_W = $clog2(RECYCLE_DEPTH + 1);
