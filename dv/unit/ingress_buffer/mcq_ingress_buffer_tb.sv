@@ -2210,6 +2210,96 @@ module mcq_ingress_buffer_tb;
     end
   endtask
 
+  // Double-bit errors in the next free-list words the allocator reads, written
+  // into the RAM model so that the allocator meets them at its own pace
+  task automatic lose_free_list_words(int unsigned words);
+`ifdef MCQ_ASAP7_MACROS
+    fail("free-list words are corrupted in the RAM model, which a macro build does not have");
+`else
+    int unsigned slot;
+    @(negedge clk);
+    slot = int'(u_buffer.u_alloc.read_ptr);
+    for (int unsigned k = 0; k < words; k++) begin
+      u_buffer.u_alloc.u_free_list.g_model.memory[(slot+k)%IB_CELLS] ^=
+          PTR_CODE_W'(3) << below(PTR_CODE_W - 1);
+      record(EV_LOST, 0, '0, '0, 1'b1);
+    end
+`endif
+  endtask
+
+  // Every address handed out once, so that later cells take theirs from the
+  // free list
+  task automatic use_every_address(string where);
+    profile_t saved;
+    saved = profile;
+    profile.issue = 1;
+    profile.issue_percent = 100;
+    send_cells(IB_CELLS + 80, -1, -1);
+    profile = saved;
+    drain(where);
+    if (u_buffer.u_alloc.bump_ready) fail($sformatf("%s: bump counter not used up", where));
+  endtask
+
+  // With no matchings, the sender spends every lossless credit at line rate
+  // and the buffer must keep every cell although IB_SPARE addresses are lost
+  task automatic spend_credits(string where, int unsigned lose_after);
+    int unsigned sent_before;
+    int unsigned refused_before;
+    int unsigned lost_events_before;
+    int unsigned target;
+    sent_before = cells_sent;
+    refused_before = cells_refused;
+    lost_events_before = ptr_uncorrected_seen;
+    target = cells_sent + SHARED_CELLS;
+    profile.send = 1;
+    profile.issue = 0;
+    while (cells_sent < sent_before + lose_after) @(posedge clk);
+    lose_free_list_words(IB_SPARE);
+    while (cells_sent < target) @(posedge clk);
+    profile.send = 0;
+    while (drv_active) @(posedge clk);
+    repeat (16) @(posedge clk);
+    $display("%s: %0d cells sent, %0d refused, %0d stored, %0d addresses lost", where,
+             cells_sent - sent_before, cells_refused - refused_before, stored_cells(),
+             ptr_uncorrected_seen - lost_events_before);
+    if (ptr_uncorrected_seen - lost_events_before != IB_SPARE)
+      fail($sformatf("%s: %0d lost free-list entries reported, %0d corrupted", where,
+                     ptr_uncorrected_seen - lost_events_before, IB_SPARE));
+    if (cells_refused != refused_before)
+      fail($sformatf("%s: %0d cells refused with every one sent on a credit", where,
+                     cells_refused - refused_before));
+    if (stored_cells() != SHARED_CELLS)
+      fail($sformatf("%s: %0d cells stored, %0d expected", where, stored_cells(), SHARED_CELLS));
+    settle(where);
+    drain(where);
+  endtask
+
+  // Eight lossless reserves take the whole buffer less its spares, and a run
+  // of IB_SPARE lost free-list entries is met first by an idle input with a
+  // full prefetch, then in the middle of cells at line rate
+  task automatic test_free_list_run();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_cfg[c].lossless   = 1'b1;
+      class_cfg[c].ll_credits = IB_COUNT_W'(SHARED_CELLS / NUM_CLASSES);
+    end
+    apply_config();
+    run_for(4);
+    set_port_up(1'b1);
+    settle("advertisement");
+    if (pool_model() != 0) fail("reserves leave a shared pool");
+    for (int round = 0; round < 2; round++) begin
+      string where;
+      where = (round == 0) ? "run met at rest" : "run met at line rate";
+      use_every_address({where, ", first use"});
+      spend_credits(where, (round == 0) ? 0 : 40);
+      if (round == 0) begin
+        core_reset(4);
+        set_port_up(1'b1);
+        settle("after reset");
+      end
+    end
+  endtask
+
   // Directed order cases
   task automatic test_order();
     int v;
@@ -2373,9 +2463,10 @@ module mcq_ingress_buffer_tb;
       "thresholds": test_thresholds();
       "mcast": test_mcast();
       "order": test_order();
+      "free_list_run": test_free_list_run();
       default: fail($sformatf("unknown test %s", test));
     endcase
-    if (test != "ecc" && (ecc_corrected_seen != 0 || ecc_uncorrected_seen != 0
+    if (test != "ecc" && test != "free_list_run" && (ecc_corrected_seen != 0 || ecc_uncorrected_seen != 0
                           || ptr_corrected_seen != 0 || ptr_uncorrected_seen != 0))
       fail("error event without an injected error");
   endtask

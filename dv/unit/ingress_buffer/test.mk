@@ -175,3 +175,13 @@ ingress_buffer_order_p8_FILES := $(INGRESS_BUFFER_FILES)
 ingress_buffer_order_p8_CPP :=
 ingress_buffer_order_p8_DEFINES := MCQ_NUM_PORTS=8
 ingress_buffer_order_p8_ARGS := +test=order +seed=order_walk_8p +cycles=40000 +verilator+quiet
+
+# A run of IB_SPARE lost free-list entries beside eight full lossless reserves,
+# met at rest and at line rate
+UNIT_TESTS += ingress_buffer_free_list_run_p8
+ingress_buffer_free_list_run_p8_BUILD := ingress/buffer_p8
+ingress_buffer_free_list_run_p8_TOP := mcq_ingress_buffer_tb
+ingress_buffer_free_list_run_p8_FILES := $(INGRESS_BUFFER_FILES)
+ingress_buffer_free_list_run_p8_CPP :=
+ingress_buffer_free_list_run_p8_DEFINES := MCQ_NUM_PORTS=8
+ingress_buffer_free_list_run_p8_ARGS := +test=free_list_run +seed=free_list_run_8p +verilator+quiet
