@@ -172,12 +172,10 @@ in `dv/top/README.rst`.
 - Link-pointer quarantine, the reclaim walk and the return of lost free-list
   addresses on re-enable are not built. A double-bit link-pointer error frees
   an address twice and trips the buffer checker (`ecc_ib_link`).
-- Free-list addresses lost to double-bit errors cost lossless buffers when
-  four or more of the entries read in a row are bad: with eight such entries
-  an input with full lossless reserves refuses two cells sent on a credit
-  (`free_list_lossless`). Eight bad entries spread out are absorbed by the
-  spare, but they do not come back after a disable and enable, so eight more
-  then refuse eight cells (`free_list_lossless_return`).
+- Free-list addresses lost to double-bit errors are absorbed by the spare,
+  but they do not come back after a disable and enable, so eight more losses
+  then refuse eight lossless cells sent on a credit
+  (`free_list_lossless_return`).
 - Unicast and multicast cells alternating on one output reach 0.39 of the
   line rate, not near line rate (`review_mcast_alternate`). The earliest claim
   of a multicast head behind an older unicast match is the late fill of the
