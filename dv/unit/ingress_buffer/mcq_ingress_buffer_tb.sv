@@ -2220,8 +2220,9 @@ module mcq_ingress_buffer_tb;
     @(negedge clk);
     slot = int'(u_buffer.u_alloc.read_ptr);
     for (int unsigned k = 0; k < words; k++) begin
-      u_buffer.u_alloc.u_free_list.g_model.memory[(slot+k)%IB_CELLS] ^=
-          PTR_CODE_W'(3) << below(PTR_CODE_W - 1);
+      u_buffer.u_alloc.u_free_list.g_model.memory[(slot+k)%IB_CELLS] ^= PTR_CODE_W'(3) << below(
+          PTR_CODE_W - 1
+      );
       record(EV_LOST, 0, '0, '0, 1'b1);
     end
 `endif
@@ -2263,11 +2264,18 @@ module mcq_ingress_buffer_tb;
              cells_sent - sent_before, cells_refused - refused_before, stored_cells(),
              ptr_uncorrected_seen - lost_events_before);
     if (ptr_uncorrected_seen - lost_events_before != IB_SPARE)
-      fail($sformatf("%s: %0d lost free-list entries reported, %0d corrupted", where,
-                     ptr_uncorrected_seen - lost_events_before, IB_SPARE));
+      fail($sformatf(
+           "%s: %0d lost free-list entries reported, %0d corrupted",
+           where,
+           ptr_uncorrected_seen - lost_events_before,
+           IB_SPARE
+           ));
     if (cells_refused != refused_before)
-      fail($sformatf("%s: %0d cells refused with every one sent on a credit", where,
-                     cells_refused - refused_before));
+      fail($sformatf(
+           "%s: %0d cells refused with every one sent on a credit",
+           where,
+           cells_refused - refused_before
+           ));
     if (stored_cells() != SHARED_CELLS)
       fail($sformatf("%s: %0d cells stored, %0d expected", where, stored_cells(), SHARED_CELLS));
     settle(where);
