@@ -41,6 +41,7 @@ module mcq_crossbar_chk
     active = '0;
     active_beat = '0;
     for (int p = 0; p < PLANES; p++) begin
+      /*verilator unroll_disable*/
       for (int j = 0; j < NUM_PORTS; j++) begin
         for (int b = 0; b < BEATS; b++) begin
           if (history[p][ISSUE_TO_OQ-1+b][j].valid) begin
@@ -58,12 +59,14 @@ module mcq_crossbar_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      /*verilator unroll_disable*/
       for (int i = 0; i < NUM_PORTS; i++) begin
         issue_seq[i] <= '0;
       end
       history <= '0;
     end else begin
       for (int p = 0; p < PLANES; p++) begin
+        /*verilator unroll_disable*/
         for (int j = 0; j < NUM_PORTS; j++) begin
           history[p][0][j] <= '0;
           if (issue_valid && issue_plane == 1'(p) && by_output[j].valid) begin
@@ -134,11 +137,13 @@ module mcq_crossbar_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      /*verilator unroll_disable*/
       for (int i = 0; i < NUM_PORTS; i++) begin
         depart_seq[i] <= '0;
       end
     end else begin
       for (int p = 0; p < PLANES; p++) begin
+        /*verilator unroll_disable*/
         for (int j = 0; j < NUM_PORTS; j++) begin
           if (out_beat[j][p].valid && out_beat[j][p].sop && active[p][j].valid) begin
             depart_seq[active[p][j].src][j][active[p][j].tclass] <=

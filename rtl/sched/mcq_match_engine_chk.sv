@@ -144,7 +144,9 @@ module mcq_match_engine_chk
       if (due[MATCH_LATENCY]) begin
         record_valid[issue_slot]  <= 1'b1;
         record_serial[issue_slot] <= due_serial[MATCH_LATENCY];
+        /*verilator unroll_disable*/
         for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+          /*verilator unroll_disable*/
           for (int unsigned j = 0; j < NUM_PORTS; j++) begin
             record[issue_slot][i][j] <= by_input[i].valid && !by_input[i].mcast &&
                 by_input[i].dest == port_t'(j);
@@ -179,6 +181,7 @@ module mcq_match_engine_chk
     if (early_valid) begin
       shadow_busy[early_slot]  <= early_in_busy;
       shadow_claim[early_slot] <= early_out_claim;
+      /*verilator unroll_disable*/
       for (int unsigned j = 0; j < NUM_PORTS; j++) begin
         if (early_out_claim[j]) begin
           shadow_src[early_slot][j]                       <= early_out_src[j];
@@ -190,6 +193,7 @@ module mcq_match_engine_chk
     if (late_valid) begin
       shadow_busy[late_slot]  <= shadow_busy[late_slot] | late_in_busy;
       shadow_claim[late_slot] <= shadow_claim[late_slot] | late_out_claim;
+      /*verilator unroll_disable*/
       for (int unsigned j = 0; j < NUM_PORTS; j++) begin
         if (late_out_claim[j]) begin
           shadow_src[late_slot][j]                      <= late_out_src[j];
@@ -204,7 +208,9 @@ module mcq_match_engine_chk
   // to seven numbers older holds the pair in flight or has issued it
   always_comb begin
     for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
+      /*verilator unroll_disable*/
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        /*verilator unroll_disable*/
         for (int unsigned j = 0; j < NUM_PORTS; j++) begin
           logic touched;
           touched = 1'b0;
@@ -239,12 +245,14 @@ module mcq_match_engine_chk
 
   always_comb begin
     steps_unmasked = 1'b1;
+    /*verilator unroll_disable*/
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       if (start_in_set[i] && blocked_before[due_slot[OFFSET_START]][i][start_in_dest[i]]) begin
         steps_unmasked = 1'b0;
       end
     end
     for (int unsigned b = 0; b < BANKS; b++) begin
+      /*verilator unroll_disable*/
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         if (accept_active[b] && accept_in_set[b][i] &&
             blocked_before[{accept_index[b], 1'(b)}][i][accept_in_dest[b][i]]) begin
@@ -275,6 +283,7 @@ module mcq_match_engine_chk
     issue_claims_kept     = 1'b1;
     issue_maximal         = 1'b1;
     issue_pairs_held      = 1'b1;
+    /*verilator unroll_disable*/
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       if (by_input[i].valid && !by_input[i].mcast) begin
         if (!shadow_req[issue_slot][i][by_input[i].dest] ||
@@ -301,6 +310,7 @@ module mcq_match_engine_chk
         issue_claims_kept = 1'b0;
       end
     end
+    /*verilator unroll_disable*/
     for (int unsigned j = 0; j < NUM_PORTS; j++) begin
       if (shadow_claim[issue_slot][j]) begin
         if (!by_output[j].valid || !by_output[j].mcast ||
@@ -316,7 +326,9 @@ module mcq_match_engine_chk
         end
       end
     end
+    /*verilator unroll_disable*/
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      /*verilator unroll_disable*/
       for (int unsigned j = 0; j < NUM_PORTS; j++) begin
         if (shadow_open[issue_slot][i][j] && !by_input[i].valid && !by_output[j].valid) begin
           issue_maximal = 1'b0;
@@ -449,6 +461,7 @@ module mcq_match_engine_chk
   always_comb begin
     early_reply_ok = 1'b1;
     late_reply_ok  = 1'b1;
+    /*verilator unroll_disable*/
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       logic   has_early;
       logic   has_late;
@@ -458,6 +471,7 @@ module mcq_match_engine_chk
       has_late    = 1'b0;
       early_first = '0;
       late_first  = shadow_busy_class[late_slot][i];
+      /*verilator unroll_disable*/
       for (int unsigned j = 0; j < NUM_PORTS; j++) begin
         if (early_out_claim[j] && early_out_src[j] == port_t'(i)) begin
           if (has_early && early_out_class[j] != early_first) begin
@@ -487,6 +501,7 @@ module mcq_match_engine_chk
         late_reply_ok = 1'b0;
       end
     end
+    /*verilator unroll_disable*/
     for (int unsigned j = 0; j < NUM_PORTS; j++) begin
       if (late_out_claim[j] && !late_out_free[j]) begin
         late_reply_ok = 1'b0;
@@ -569,6 +584,7 @@ module mcq_match_engine_chk
 
   always_comb begin
     start_requested = 1'b1;
+    /*verilator unroll_disable*/
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       if (start_in_set[i] && !shadow_req[due_slot[OFFSET_START]][i][start_in_dest[i]]) begin
         start_requested = 1'b0;

@@ -103,6 +103,7 @@ module mcq_mcast_sched_chk
   logic        [LATE_AFTER_EARLY:1][ INFLIGHT_W-1:0]                early_seen_slot;
 
   always_comb begin
+    /*verilator unroll_disable*/
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         cell_residue[i][c] = cell_fanout[i][c] & ~cell_done[i][c];
@@ -129,6 +130,7 @@ module mcq_mcast_sched_chk
     remove_outside     = 1'b0;
     move_early         = 1'b0;
     event_without_head = 1'b0;
+    /*verilator unroll_disable*/
     for (int i = 0; i < NUM_PORTS; i++) begin
       if (claim_valid[i]) begin
         if (!cell_valid[i][claim_class[i]]) event_without_head = 1'b1;
@@ -153,6 +155,7 @@ module mcq_mcast_sched_chk
     if (!rst_n) begin
       cell_valid <= '0;
     end else begin
+      /*verilator unroll_disable*/
       for (int i = 0; i < NUM_PORTS; i++) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
           if ((advance_valid[i] && advance_class[i] == class_t'(c)) || !head_valid[i][c]) begin
@@ -173,7 +176,9 @@ module mcq_mcast_sched_chk
   always_comb begin
     firm_now = '0;
     for (int k = 0; k < MAX_INFLIGHT; k++) begin
+      /*verilator unroll_disable*/
       for (int i = 0; i < NUM_PORTS; i++) begin
+        /*verilator unroll_disable*/
         for (int j = 0; j < NUM_PORTS; j++) begin
           if (hold_valid[k] && hold_firm[k][i][j]) begin
             firm_now[i][hold_class[k][i][j]][j] = 1'b1;
@@ -188,6 +193,7 @@ module mcq_mcast_sched_chk
     up_seen <= port_up;
     bp_delayed <= bp_class;
     for (int c = 0; c < NUM_CLASSES; c++) begin
+      /*verilator unroll_disable*/
       for (int j = 0; j < NUM_PORTS; j++) begin
         open_seen[c][j] <= class_enable[c] && !bp_delayed[j][c] && port_up[j];
       end
@@ -209,6 +215,7 @@ module mcq_mcast_sched_chk
     if (!rst_n) begin
       record_valid <= '0;
     end else if (early_valid) begin
+      /*verilator unroll_disable*/
       for (int i = 0; i < NUM_PORTS; i++) begin
         record_valid[early_slot][i] <= offer_valid[i];
         record_class[early_slot][i] <= offer_class[i];
@@ -223,6 +230,7 @@ module mcq_mcast_sched_chk
       decided       <= '0;
       decided_first <= '0;
     end else begin
+      /*verilator unroll_disable*/
       for (int i = 0; i < NUM_PORTS; i++) begin
         decided[i]       <= (early_valid && early_in_busy[i]) || (late_valid && late_in_busy[i]);
         decided_first[i] <= early_valid || !record_busy[late_slot][i];
@@ -249,6 +257,7 @@ module mcq_mcast_sched_chk
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] late_may;
 
   always_comb begin
+    /*verilator unroll_disable*/
     for (int i = 0; i < NUM_PORTS; i++) begin
       class_t oc;
       class_t lc;
@@ -257,6 +266,7 @@ module mcq_mcast_sched_chk
       lc = record_class[late_slot][i];
       live = record_valid[late_slot][i] && cell_valid[i][lc] &&
           cell_addr[i][lc] == record_addr[late_slot][i];
+      /*verilator unroll_disable*/
       for (int j = 0; j < NUM_PORTS; j++) begin
         logic held;
         held = 1'b0;
@@ -295,6 +305,7 @@ module mcq_mcast_sched_chk
     late_idle       = 1'b0;
     late_level_low  = 1'b0;
     views_differ    = 1'b0;
+    /*verilator unroll_disable*/
     for (int j = 0; j < NUM_PORTS; j++) begin
       logic   early_any;
       logic   late_any;
@@ -304,6 +315,7 @@ module mcq_mcast_sched_chk
       late_any  = 1'b0;
       early_top = '0;
       late_top  = '0;
+      /*verilator unroll_disable*/
       for (int i = 0; i < NUM_PORTS; i++) begin
         if (early_may[i][j]) begin
           if (!early_any || offer_level[i] > early_top) early_top = offer_level[i];
@@ -315,6 +327,7 @@ module mcq_mcast_sched_chk
         end
       end
       if ($countones(early_grant[j]) > 1 || $countones(late_grant[j]) > 1) views_differ = 1'b1;
+      /*verilator unroll_disable*/
       for (int i = 0; i < NUM_PORTS; i++) begin
         if (early_valid && early_grant[j][i]) begin
           if (!early_may[i][j]) early_beyond = 1'b1;
@@ -348,6 +361,7 @@ module mcq_mcast_sched_chk
 
   always_comb begin
     first_wrong = 1'b0;
+    /*verilator unroll_disable*/
     for (int i = 0; i < NUM_PORTS; i++) begin
       if (claim_valid[i] != decided[i] || (claim_valid[i] && claim_first[i] != decided_first[i]))
       begin

@@ -55,7 +55,9 @@ module mcq_request_agg_chk
   always_comb begin
     underflow = '0;
     overflow  = '0;
+    /*verilator unroll_disable*/
     for (int i = 0; i < NUM_PORTS; i++) begin
+      /*verilator unroll_disable*/
       for (int j = 0; j < NUM_PORTS; j++) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
           logic up;
@@ -93,7 +95,9 @@ module mcq_request_agg_chk
 
   always_comb begin
     flushed_count = '0;
+    /*verilator unroll_disable*/
     for (int i = 0; i < NUM_PORTS; i++) begin
+      /*verilator unroll_disable*/
       for (int j = 0; j < NUM_PORTS; j++) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
           if ((flush_steady[i] || flush_steady[j]) && sched_count[i][j][c] != '0 &&
@@ -151,6 +155,7 @@ module mcq_request_agg_chk
   level_t      [NUM_CLASSES-1:0] level_before;
 
   always_ff @(posedge clk) begin
+    /*verilator unroll_disable*/
     for (int j = 0; j < NUM_PORTS; j++) begin
       open_before[j] <= class_enable & ~bp_class[j] & {NUM_CLASSES{port_up[j]}};
     end
@@ -164,7 +169,9 @@ module mcq_request_agg_chk
   class_mask_t [NUM_PORTS-1:0][NUM_PORTS-1:0] frozen;
 
   always_ff @(posedge clk) begin
+    /*verilator unroll_disable*/
     for (int i = 0; i < NUM_PORTS; i++) begin
+      /*verilator unroll_disable*/
       for (int j = 0; j < NUM_PORTS; j++) begin
         if (!rst_n) begin
           frozen[i][j] <= '0;
@@ -193,7 +200,9 @@ module mcq_request_agg_chk
       expect_valid <= 1'b0;
     end else if (phase[0]) begin
       expect_valid <= 1'b1;
+      /*verilator unroll_disable*/
       for (int i = 0; i < NUM_PORTS; i++) begin
+        /*verilator unroll_disable*/
         for (int j = 0; j < NUM_PORTS; j++) begin
           logic   found;
           logic   best_clear;
@@ -242,7 +251,9 @@ module mcq_request_agg_chk
     not_free = '0;
     masked   = '0;
     mismatch = '0;
+    /*verilator unroll_disable*/
     for (int i = 0; i < NUM_PORTS; i++) begin
+      /*verilator unroll_disable*/
       for (int j = 0; j < NUM_PORTS; j++) begin
         if (snap_req[i][j] && !free[i][j][snap_class[i][j]] && !not_free.found) begin
           not_free = '{1'b1, port_t'(i), port_t'(j), snap_class[i][j]};
@@ -323,7 +334,9 @@ module mcq_request_agg_chk
       row_held    = '0;
       column_held = '0;
       fits        = slot_valid[k];
+      /*verilator unroll_disable*/
       for (int i = 0; i < NUM_PORTS; i++) begin
+        /*verilator unroll_disable*/
         for (int j = 0; j < NUM_PORTS; j++) begin
           if (slot_hold[k][i][j]) begin
             row_held[i]    = 1'b1;
@@ -332,7 +345,9 @@ module mcq_request_agg_chk
           end
         end
       end
+      /*verilator unroll_disable*/
       for (int i = 0; i < NUM_PORTS; i++) begin
+        /*verilator unroll_disable*/
         for (int j = 0; j < NUM_PORTS; j++) begin
           fits = fits && (!snap_req[i][j] || slot_hold[k][i][j] || row_held[i] || column_held[j]);
         end
