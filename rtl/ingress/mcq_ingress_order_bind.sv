@@ -29,5 +29,8 @@ bind mcq_ingress_order mcq_ingress_order_chk u_ingress_order_chk (
     .remove_outputs (remove_outputs),
     .order_block    (order_block),
     .order_single   (order_single),
-    .frozen         (frozen)
+    .frozen         (frozen),
+    .draining       (draining),
+    .sync_valid     (sync_valid),
+    .sync_class     (sync_class)
 );

@@ -37,7 +37,14 @@ module mcq_ingress_order_chk
     input port_mask_t [NUM_CLASSES-1:0] order_single,
 
     // A quarantined VOQ keeps its length until the reclaim clears it
-    input logic [NUM_VOQ-1:0] frozen
+    input logic [NUM_VOQ-1:0] frozen,
+
+    // A drained VOQ counts every cell as released
+    input logic [NUM_VOQ-1:0] draining,
+
+    // The multicast queue of a class was reclaimed
+    input logic   sync_valid,
+    input class_t sync_class
 );
 
   // A ready VOQ is picked within this many cycles: a round of the walker over
@@ -47,43 +54,101 @@ module mcq_ingress_order_chk
 
   logic [NUM_VOQ-1:0][WAIT_W-1:0] ready_wait;
 
-  for (genvar v = 0; v < NUM_VOQ; v++) begin : g_voq
-    // Claims never pass the multicast cells enqueued for the output
-    claims_behind_cells :
-    assert property (@(posedge clk) disable iff (!rst_n) reached(enqueued[v], claimed[v]))
-    else
-      $error("mcq_ingress_order: VOQ %0d has %0d claims for %0d cells", v, claimed[v], enqueued[v]);
-
-    released_in_queue :
-    assert property (@(posedge clk) disable iff (!rst_n || frozen[v]) released[v] <= voq_len[v])
-    else $error("mcq_ingress_order: VOQ %0d released %0d of %0d cells", v, released[v], voq_len[v]);
-
-    // An unblocked VOQ has every cell released, a blocked one has its frontier
-    unblocked_all_released :
-    assert property (@(posedge clk) disable iff (!rst_n || frozen[v]) !blocked[v] |-> released[v] == voq_len[v])
-    else $error("mcq_ingress_order: VOQ %0d unblocked with unreleased cells", v);
-
-    blocked_has_frontier :
-    assert property (@(posedge clk) disable iff (!rst_n || frozen[v])
-        blocked[v] && !moving[v] |-> released[v] < voq_len[v])
-    else $error("mcq_ingress_order: VOQ %0d blocked without an unreleased cell", v);
-
-    moving_is_blocked :
-    assert property (@(posedge clk) disable iff (!rst_n) moving[v] |-> blocked[v])
-    else $error("mcq_ingress_order: VOQ %0d moving while unblocked", v);
-
-    always_ff @(posedge clk) begin
+  always_ff @(posedge clk) begin
+    for (int v = 0; v < NUM_VOQ; v++) begin
       if (!rst_n || !ready[v]) begin
         ready_wait[v] <= '0;
       end else if (32'(ready_wait[v]) < RELEASE_BOUND) begin
         ready_wait[v] <= ready_wait[v] + 1'b1;
       end
     end
-
-    ready_released :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(ready_wait[v]) < RELEASE_BOUND)
-    else $error("mcq_ingress_order: VOQ %0d ready for %0d cycles", v, RELEASE_BOUND);
   end
+
+  // Invariants of every VOQ, each gathered into one assertion with the first
+  // VOQ that breaks it. One assertion per VOQ would give the 32-port model a
+  // scope per VOQ and port, which makes its C++ slow to compile.
+  typedef struct packed {
+    logic found;
+    voq_t voq;
+  } voq_where_t;
+
+  voq_where_t over_claimed;
+  voq_where_t over_released;
+  voq_where_t unblocked_unreleased;
+  voq_where_t blocked_empty;
+  voq_where_t moving_unblocked;
+  voq_where_t ready_stuck;
+
+  always_comb begin
+    over_claimed         = '0;
+    over_released        = '0;
+    unblocked_unreleased = '0;
+    blocked_empty        = '0;
+    moving_unblocked     = '0;
+    ready_stuck          = '0;
+    /*verilator unroll_disable*/
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      if (!reached(enqueued[v], claimed[v]) && !over_claimed.found) begin
+        over_claimed = '{1'b1, voq_t'(v)};
+      end
+      if (!frozen[v] && released[v] > voq_len[v] && !over_released.found) begin
+        over_released = '{1'b1, voq_t'(v)};
+      end
+      if (!frozen[v] && !blocked[v] && released[v] != voq_len[v] && !unblocked_unreleased.found)
+      begin
+        unblocked_unreleased = '{1'b1, voq_t'(v)};
+      end
+      if (!frozen[v] && blocked[v] && !moving[v] && released[v] >= voq_len[v] &&
+          !blocked_empty.found) begin
+        blocked_empty = '{1'b1, voq_t'(v)};
+      end
+      if (moving[v] && !blocked[v] && !moving_unblocked.found) begin
+        moving_unblocked = '{1'b1, voq_t'(v)};
+      end
+      if (32'(ready_wait[v]) >= RELEASE_BOUND && !ready_stuck.found) begin
+        ready_stuck = '{1'b1, voq_t'(v)};
+      end
+    end
+  end
+
+  // Claims never pass the multicast cells enqueued for the output
+  claims_behind_cells :
+  assert property (@(posedge clk) disable iff (!rst_n) !over_claimed.found)
+  else
+    $error(
+        "mcq_ingress_order: VOQ %0d has %0d claims for %0d cells",
+        over_claimed.voq,
+        claimed[over_claimed.voq],
+        enqueued[over_claimed.voq]
+    );
+
+  released_in_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) !over_released.found)
+  else
+    $error(
+        "mcq_ingress_order: VOQ %0d released %0d of %0d cells",
+        over_released.voq,
+        released[over_released.voq],
+        voq_len[over_released.voq]
+    );
+
+  // An unblocked VOQ has every cell released, a blocked one has its frontier
+  unblocked_all_released :
+  assert property (@(posedge clk) disable iff (!rst_n) !unblocked_unreleased.found)
+  else
+    $error("mcq_ingress_order: VOQ %0d unblocked with unreleased cells", unblocked_unreleased.voq);
+
+  blocked_has_frontier :
+  assert property (@(posedge clk) disable iff (!rst_n) !blocked_empty.found)
+  else $error("mcq_ingress_order: VOQ %0d blocked without an unreleased cell", blocked_empty.voq);
+
+  moving_is_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n) !moving_unblocked.found)
+  else $error("mcq_ingress_order: VOQ %0d moving while unblocked", moving_unblocked.voq);
+
+  ready_released :
+  assert property (@(posedge clk) disable iff (!rst_n) !ready_stuck.found)
+  else $error("mcq_ingress_order: VOQ %0d ready for %0d cycles", ready_stuck.voq, RELEASE_BOUND);
 
   dequeue_released :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -121,6 +186,11 @@ module mcq_ingress_order_chk
           remove_outputs[v/NUM_CLASSES]) begin
         taken_next[v] = taken_next[v] + 1'b1;
       end
+
+      // A reclaimed multicast queue takes every cell it named
+      if (sync_valid && sync_class == class_t'(v % NUM_CLASSES)) begin
+        taken_next[v] = named[v];
+      end
     end
   end
 
@@ -152,6 +222,10 @@ module mcq_ingress_order_chk
   logic     watch_dequeue;
   logic     voq_release;
 
+  // A drain or a quarantine discards the watched cell, which ends the watch
+  logic     watch_dropped;
+
+  assign watch_dropped = watching && (draining[watch_voq] || frozen[watch_voq]);
   assign watch_pick = !watching && enqueue_valid && !enqueue_mcast;
   assign voq_release = walk_grant[watch_voq] ||
       (enqueue_valid && !enqueue_mcast && enqueue_voq == watch_voq && enqueue_release);
@@ -160,6 +234,8 @@ module mcq_ingress_order_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      watching <= 1'b0;
+    end else if (watch_dropped) begin
       watching <= 1'b0;
     end else if (watch_pick) begin
       watching <= 1'b1;
@@ -207,11 +283,11 @@ module mcq_ingress_order_chk
 
   dequeue_after_release :
   assert property (@(posedge clk) disable iff (!rst_n)
-      watch_dequeue && watch_ahead == '0 |-> watch_released)
+      watch_dequeue && watch_ahead == '0 && !watch_dropped |-> watch_released)
   else $error("mcq_ingress_order: VOQ %0d dequeued a cell before its release", watch_voq);
 
   hidden_until_dequeued :
-  assert property (@(posedge clk) disable iff (!rst_n) watching && watch_shown && reached(
+  assert property (@(posedge clk) disable iff (!rst_n) watching && !watch_dropped && watch_shown && reached(
       watch_taken, watch_barrier
   ) |-> order_block[watch_voq[CLASS_W-1:0]][watch_voq[VOQ_W-1:CLASS_W]] ||
       order_single[watch_voq[CLASS_W-1:0]][watch_voq[VOQ_W-1:CLASS_W]])
