@@ -85,6 +85,15 @@ top-level tests of `make test` (8-port and 32-port builds):
   matchings that input leaves unused, returning their lossless credits.
   Every discarded cell, and every multicast copy lost to a port that is
   down, is counted in `FLUSH_DROPS`.
+- Link-pointer quarantine. A double-bit error in a next pointer freezes that
+  queue alone: its requests are masked, arrivals for it are dropped, matches
+  in flight read out empty and poisoned, and a background walk over the owner
+  tags below the bump pointer frees its buffers, counts them in
+  `QUARANTINE_DROPS` and returns their lossless credits. A reclaimed
+  multicast queue releases the unicast cells that waited behind it. Lost
+  free-list addresses are absorbed by the spare buffers, with a prefetch deep
+  enough to ride through a run of them at line rate, and return when the
+  input is re-initialized by a disable.
 - APB4 registers, 48-bit counters fed by per-counter accumulators,
   interrupts, and error logs of the first corrected and uncorrectable error
   per source (input-buffer data, input-buffer pointers, output-queue data)
@@ -162,7 +171,7 @@ These are estimates from the figures in the table, not a timed run.
 | Single cells of one input for three outputs, 8 ports | one per matching (2 cycles) | 2.97 cycles apart on average (round-robin), 2.50 with the starter | `test` (`review_three_single_cells`, body run at 8 ports) |
 | Multicast share at one saturated output, `MCAST_WEIGHT` 0, 1, 3 | 0, 1/2, 3/4 (doc/interface.rst, Multicast) | 0.0000, 0.5000, 0.7502 | `test` (`mcast_weight`) |
 | Multicast to every port with half the outputs back-pressured, 8 ports | free half served at once | copies to the free half 36 cycles after arrival, unicast to the free half at 99.9 % of its arrival rate | `test` (`mcast_half_blocked`) |
-| Unicast and multicast alternating on one output | near line rate | 0.39 of the line rate (missed, see Known issues) | `test` (`review_mcast_alternate`) |
+| Unicast and multicast alternating on one output | near line rate | 0.54 of the line rate at load 0.95, 59.8 % of the offered load delivered (missed, see Known issues) | `test` (`review_mcast_alternate`) |
 | Other outputs while all inputs send to one output whose downstream credits are held at zero | keep their throughput | at worst 98.63 % of offered load (32 ports), 99.71 % (8 ports), no lossless drop, stalled cells drain in order | `test` (`lossless_hotspot_stall`, `lossless_hotspot_stall8`) |
 | DWRR shares, quanta 1:2:3:4 | configured shares | 0.100, 0.200, 0.300, 0.400 | `test` (`classes`) |
 | Pacing at 25, 100, 200 Gb/s | configured rate | 24.99, 100.02, 200.01 Gb/s | `test` (`pacing`) |
