@@ -111,9 +111,11 @@ that the covering test is not in place yet.
        Top tests ``port_disable_full`` (32 ports), ``port_disable_full8``,
        ``port_disable_oq8``, ``port_disable_several``,
        ``port_disable_after_reset`` and ``port_up_link_delay`` disable and
-       enable ports under traffic with credits held by both partners. The
-       input-buffer part of the flush is not built, and the tests that need
-       it are in the known-failing list.
+       enable ports under traffic with credits held by both partners, and
+       unit tests ``ingress_buffer_flush_drain_p8``,
+       ``ingress_buffer_flush_reinit_p8`` and ``ingress_buffer_flush_order_p8``
+       cover the input-buffer part of the flush. ``port_up_link_delay`` still
+       fails, because a disabled input counts one flush drop per cycle.
    * - 7
      - A port disabled while a queued multicast cell named it stayed in the
        cell's residue when the cell reached the head, so the queue stopped.
@@ -123,9 +125,9 @@ that the covering test is not in place yet.
      - Unit test ``mcast_sched_ports_p8`` (ports go down under queued and
        head cells, inputs are cleared while down, and every output of every
        fanout is delivered or removed exactly once). Top test
-       ``mcast_mix_down_8p`` delivers every copy but still fails on the
-       ``FLUSH_DROPS`` count of removed outputs. Port disable with a flush is
-       not built yet.
+       ``mcast_mix_down_8p`` (every copy delivered or counted once in
+       ``FLUSH_DROPS``, for ports down at arrival and ports removed at the
+       head).
    * - 8
      - A double-bit error in a link pointer of a lossless VOQ holding 100
        cells wrote off 97 buffers. Their credits were either withheld or
@@ -135,8 +137,10 @@ that the covering test is not in place yet.
      - Owner tags and a reclaim walk free the written-off buffers and return
        their credits. Matches in flight send a poisoned empty read-out. Lost
        free-list addresses are counted.
-     - Not in place: the quarantine is not built yet. Uncorrectable pointer
-       errors are counted.
+     - Top tests ``quarantine_voq8`` (a 40-cell lossless VOQ beside traffic
+       on every other queue of the input: no leak, credits restored, exact
+       quarantine drops), ``quarantine_mcast8``, ``quarantine_walker8`` and
+       ``ecc_ib_link``, unit test ``ingress_reclaim_walk``.
    * - 9
      - A saturating schedulable count topped up from the exact length counted
        cells already issued but not yet dequeued, so it was one or two too
@@ -180,7 +184,10 @@ that the covering test is not in place yet.
      - The walk only considers addresses below the bump pointer. Every such
        address was written since the last re-initialization, so its tag is
        current.
-     - Not in place: the reclaim walk is not built yet.
+     - Top test ``quarantine_owner_tag8`` (buffer 500 tagged for a queue,
+       port disabled and enabled, ten new cells, then a link error in that
+       queue: address 500 is not freed), unit test
+       ``ingress_reclaim_walk`` (tags below and above the bump count).
    * - 14
      - The order between unicast and multicast cells of one input, output and
        class was left undefined, but the requirements keep order per input,
@@ -280,8 +287,10 @@ that the covering test is not in place yet.
        enqueue count.
      - Removal from a head advances the count, covered by
        ``ingress_buffer_mcast_p8`` and ``ingress_buffer_mcast_p4`` (their
-       settle points compare both counts with the bench's). Not in place:
-       the quarantine reclaim and re-initialization are not built yet.
+       settle points compare both counts with the bench's). The reclaim of a
+       multicast queue sets the claim counts of its class to the enqueue
+       counts (``quarantine_mcast8``), and re-initialization clears both
+       (``ingress_buffer_flush_reinit_p8``).
    * - 21
      - A unicast cell blocks in the cycle of the claim that would release
        it. The claim is compared with a frontier that is not yet installed,
@@ -300,5 +309,7 @@ that the covering test is not in place yet.
      - high
      - A drain counts as an issue for both counts and clears the VOQ's
        frontier, blocked state and ready bit before residues are removed.
-     - Not in place: the drain of VOQs for a disabled output is not built
-       yet.
+     - Unit test ``ingress_buffer_flush_order_p8`` (a blocked and a ready
+       frontier drained, then the head removal), the request-aggregation
+       checker property that flushed rows and columns hold zero counts, and
+       top tests ``port_disable_full8`` and ``port_disable_several``.

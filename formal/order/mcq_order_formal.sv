@@ -82,6 +82,7 @@ module mcq_order_formal
       .walk_read_valid(walk_read_valid),
       .walk_read_addr (walk_read_addr),
       .walk_link_used (walk_link_used),
+      .walk_link_voq  (),
       .link_next      (link_next),
       .link_fields    (link_fields),
       .claim_valid    (claim_valid),
@@ -90,8 +91,12 @@ module mcq_order_formal
       .remove_valid   (remove_valid),
       .remove_class   (remove_class),
       .remove_outputs (remove_outputs),
+      .drain_columns  ('0),
       .order_block    (order_block),
       .order_single   (order_single),
+      .frozen         ('0),
+      .sync_valid     (1'b0),
+      .sync_class     ('0),
       .count          (count)
   );
 

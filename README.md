@@ -224,58 +224,60 @@ in `dv/top/README.rst`.
 
 ## Known issues
 
-- The input-buffer drain of a port disable uses only the matchings in which
-  an input sends nothing, so an input matched in every matching for other
-  outputs holds the disable in step 3. Each input reports at most one flush
-  drop per cycle, so a disabled input with many cells queued stays in step 3
-  for one cycle per cell, and multicast cells whose fanouts name many ports
-  that are down can outpace the count for a while. `port_up_link_delay`
-  fails on the first: its port does not come back within `PORT_UP_MIN` + 200
-  cycles of the enable. The 32-port `port_disable_full` was not run with the
-  input-buffer flush.
-- Link-pointer quarantine, the reclaim walk and the return of lost free-list
-  addresses on re-enable are not built. A double-bit link-pointer error frees
-  an address twice and trips the buffer checker (`ecc_ib_link`).
-- Free-list addresses lost to double-bit errors are absorbed by the spare,
-  but they do not come back after a disable and enable, so eight more losses
-  then refuse eight lossless cells sent on a credit
-  (`free_list_lossless_return`).
-- Unicast and multicast cells alternating on one output reach 0.39 of the
-  line rate, not near line rate (`review_mcast_alternate`). The earliest claim
-  of a multicast head behind an older unicast match is the late fill of the
-  next matching, and the next unicast cell then waits for that claim.
-- The 32-port reset test `resets` was not run after the egress fix that
-  makes `resets8` and `resets8_mcast` pass, and stays listed as failing until
-  a run shows it. The egress now gates a cell start with the `port_up` of its
-  own cycle, so a cell whose first beat meets the fall is dropped at the pins
-  and counted in `FLUSH_DROPS`.
-- Not yet run on the merged design at 32 ports: `review_three_single_cells`
-  (and its starter form), `review_mcast_order`, `mcast_mix_1c_32p`,
-  `mcast_mix_8c_32p`, and the starter forms of the shortened performance
-  runs. They are listed in `dv/known_failing.txt` until a run shows them.
+- A disabled input counts its discarded cells in `FLUSH_DROPS` at one per
+  cycle, because the buffer's flush event carries one count, so step 3 of a
+  disable lasts about one cycle per queued cell (316 cycles in
+  `port_disable_full8`). `port_up_link_delay` fails on this: its port does
+  not come back within `PORT_UP_MIN` + 200 cycles of the enable. The drain at
+  the other inputs uses only the matchings in which an input sends nothing,
+  so an input matched in every matching for other outputs holds step 3 until
+  it has a free matching. The 32-port `port_disable_full` has not been run
+  with the input-buffer flush.
+- Unicast and multicast cells alternating on one output reach 0.54 of the
+  line rate (59.8 % of a 0.95 load delivered), against the review's target
+  of the offered load (`review_mcast_alternate`). Two attempts were made
+  (0.39, then 0.54 with early claims behind firm unicast matches). Each pair
+  still costs about 16 cycles: the next unicast cell is released only after
+  the claim, and the release walker waits for the link read port behind the
+  head pop. Letting the walker go ahead of the pop, or a speculative release
+  masked live until the claim, are the next steps.
+- The multicast unit test `ingress_buffer_mcast_p4` fails on its checker
+  `orphan_free_first` since its stimulus draws fanout bits of ports that are
+  down: a head that left unclaimed is not freed before the next head of its
+  class leaves unclaimed. The cause is not traced.
+- The 32-port tests `review_three_single_cells`, `review_mcast_order`,
+  `mcast_mix_1c_32p`, `mcast_mix_8c_32p`, `resets`, `port_disable_full` and
+  the starter forms of the shortened performance runs had not been run on
+  this design before this release and stay listed in
+  `dv/known_failing.txt` until a run shows them passing. Their 8-port forms
+  pass.
 - The queue and throughput figures of `make perf` were measured before the
   live holds, the starter and multicast were added, and have not been
   measured again. The queue-proportional figure at N = 32 and λ = 0.9 is not
   measured.
-- Timing: the engine and request aggregation were not synthesized again
-  after the live holds and the starter (request aggregation grew to about
-  1.17 million cells, whose timing run ran out of memory). The crossbar, the
-  multicast scheduler and the input buffer with its order logic (about
-  14,000 flops per input, above the architecture's 8,000) have 8-port
-  figures only, and the output queue and CSR have no 32-port figure with the
-  port-disable flush. Two links between units have logic on both sides
-  (`syn/README.rst`): the multicast scheduler passes the engine's registered
-  request through its grant logic (1,170 ps at 8 ports) and the engine takes
-  the claims in the same cycle, and the input buffer's free path into
-  admission takes about 2,000 ps of the 2,353 ps period at 8 ports.
-  `rx_credit_valid`, `tx_valid`, `tx_sop` and `tx_eop` are gated with
-  `port_up` after its flop in the CSR (up to 508 ps in admission).
+- Timing at 32 ports is missing for the engine and request aggregation since
+  the live holds and the starter (a 32-port engine run did not finish in 75
+  minutes; request aggregation grew to about 1.17 million cells and its run
+  ran out of memory before a pair now counts holds only for its chosen
+  class, which an 8-port row shows at 16 % fewer cells and +465 ps instead
+  of +912 ps). The crossbar, the multicast scheduler and the input buffer
+  with its flush, quarantine and order logic (about 14,000 flops per input,
+  above the architecture's 8,000) have 8-port figures only, and the output
+  queue and CSR have no 32-port figure with the port-disable flush. Two
+  links between units have logic on both sides (`syn/README.rst`): the
+  multicast scheduler passes the engine's registered request through its
+  grant logic (1,170 ps at 8 ports) and the engine takes the claims in the
+  same cycle, and the input buffer's free path into admission takes about
+  2,000 ps of the 2,353 ps period at 8 ports. `rx_credit_valid`, `tx_valid`,
+  `tx_sop` and `tx_eop` are gated with `port_up` after its flop in the CSR
+  (up to 508 ps in admission).
 - Formal (`make formal`): every proof is bounded. Matching validity and
   maximality (over the requests no older matching can take, with a free
   multicast scheduler) reach 19 cycles, which checks only the first two
   matchings after a reset. The one-cell-VOQ property reaches 20 cycles. The
   order proof covers only the order mechanism of one input (12 cycles), not
-  the datapath from input buffer to output queue. The real multicast
+  the datapath from input buffer to output queue, and it was run before the
+  drain and quarantine inputs were added to that unit. The real multicast
   scheduler's own harness is not part of the target because its bounded run
   is too slow. Unbounded runs and k-induction did not close. Details and run
   times are in `formal/README.rst`.
@@ -285,13 +287,15 @@ in `dv/top/README.rst`.
   limit, so the ingress share stays out of CI. The starter's rows m031 to
   m043 are killed by the engine bench, except m036, whose line (a reset that
   had no effect) was taken out of the design.
-  The count line now reads "16 killed, 2 waived" for the two waived rows.
-- CI time was not measured on a quiet machine (see Build and test). Verilating
-  the 32-port model takes over 11 CPU minutes, and so does the 32-port
-  Verilator lint, so lint, elab and test cannot finish in 15 minutes on 8
-  cores while those runs are serial. The 32-port matching-engine bench and
-  request aggregation's checker generate single C++ functions of several
-  megabytes, which compile for over 20 minutes in about 10 GB.
+- CI time: see Build and test. Verilating the 32-port model takes over 11
+  CPU minutes, and so does the 32-port Verilator lint, so lint, elab and
+  test cannot finish in 15 minutes on 8 cores while those runs are serial.
+  The 32-port model used to compile for over 40 minutes because the
+  scheduler checkers' port loops were unrolled into single functions of
+  up to 180,000 lines and the order checker's per-VOQ assertions gave it
+  about 58,000 scopes. Those loops are now kept as loops and those
+  assertions gathered, and the compile time after that change is not yet
+  measured.
 - `make elab` reads the design at 16 and 4 ports. The 32-port run
   (`make elab-p32`) is not part of CI.
 - The bound checkers are not gated until the first reset has acted, so they
