@@ -293,7 +293,13 @@ void Env::enable_ports(const std::vector<int>& list) {
         write(reg::port_base(p) + reg::kPortCtrl, 1);
         want |= 1ull << p;
     }
-    const uint64_t limit = static_cast<uint64_t>(config.port_up_min) + 200;
+    // A port enabled during its disable sequence comes up only after step 4
+    // (doc/interface.rst, Port disable). Step 3 takes one cycle per cell
+    // queued at the disabled input, about two per cell drained at the others
+    // in parallel, and one per cell of the fullest output-queue class, so the
+    // limit allows for a full input buffer drained at both rates.
+    const uint64_t flush_allowance = 3 * static_cast<uint64_t>(reg::kIbCells);
+    const uint64_t limit = static_cast<uint64_t>(config.port_up_min) + 200 + flush_allowance;
     if (!run_until([&] { return (up_mask_ & want) == want; }, limit))
         throw TestFailure("port_up did not rise after enable");
 

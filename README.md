@@ -227,12 +227,11 @@ in `dv/top/README.rst`.
 - A disabled input counts its discarded cells in `FLUSH_DROPS` at one per
   cycle, because the buffer's flush event carries one count, so step 3 of a
   disable lasts about one cycle per queued cell (316 cycles in
-  `port_disable_full8`). `port_up_link_delay` fails on this: its port does
-  not come back within `PORT_UP_MIN` + 200 cycles of the enable. The drain at
-  the other inputs uses only the matchings in which an input sends nothing,
-  so an input matched in every matching for other outputs holds step 3 until
-  it has a free matching. The 32-port `port_disable_full` has not been run
-  with the input-buffer flush.
+  `port_disable_full8`), and a port enabled again during the sequence comes
+  up only after that. The drain at the other inputs uses only the matchings
+  in which an input sends nothing, so an input matched in every matching for
+  other outputs holds step 3 until it has a free matching. The 32-port
+  `port_disable_full` has not been run with the input-buffer flush.
 - Unicast and multicast cells alternating on one output reach 0.54 of the
   line rate (59.8 % of a 0.95 load delivered), against the review's target
   of the offered load (`review_mcast_alternate`). Two attempts were made
