@@ -168,14 +168,14 @@ These are estimates from the figures in the table, not a timed run.
 | Mean total queue, uniform Bernoulli unicast, N = 4, 8, 16, 32 at λ = 0.5, 0.8, 0.9, 50,000 slots | at most 5Nλ/(2(1−λ)) and 5 × OQ | met at all 12 points, 0.89 to 1.11 × the OQ model (N = 32: 8.5, 46.8 and 117.2 cells against bounds of 80, 320 and 720), measured before the live holds and the multicast order mechanism were added | `perf` (`perf_queue_n*`) |
 | Mean total queue, N = 8, λ = 0.9, 2,000 slots, round-robin and queue-proportional starter | at most 180 and 5 × OQ | 28.29 and 27.74 cells (OQ model 27.67) | `test`-style runs of `perf_queue` at 8 ports |
 | Delivered throughput, λ = 0.95, 200,000 slots, uniform, diagonal and hot-spot | at least 99.5 %, no lossless drop | 100 % of about 6.08 million cells on each pattern after the drain, no lossless drop, measured before this release's scheduler changes | `perf` (`perf_tput_*`) |
-| Single cells of one input for three outputs, 8 ports | one per matching (2 cycles) | 2.97 cycles apart on average (round-robin), 2.50 with the starter | `test` (`review_three_single_cells`, body run at 8 ports) |
+| Single cells of one input for three outputs | one per matching (2 cycles) | 2.52 cycles apart on average at 32 ports, worst 5.25 (round-robin); 2.97 at 8 ports, 2.50 with the starter | `test` (`review_three_single_cells`) |
 | Multicast share at one saturated output, `MCAST_WEIGHT` 0, 1, 3 | 0, 1/2, 3/4 (doc/interface.rst, Multicast) | 0.0000, 0.5000, 0.7502 | `test` (`mcast_weight`) |
 | Multicast to every port with half the outputs back-pressured, 8 ports | free half served at once | copies to the free half 36 cycles after arrival, unicast to the free half at 99.9 % of its arrival rate | `test` (`mcast_half_blocked`) |
 | Unicast and multicast alternating on one output | near line rate | 0.54 of the line rate at load 0.95, 59.8 % of the offered load delivered (missed, see Known issues) | `test` (`review_mcast_alternate`) |
 | Other outputs while all inputs send to one output whose downstream credits are held at zero | keep their throughput | at worst 98.63 % of offered load (32 ports), 99.71 % (8 ports), no lossless drop, stalled cells drain in order | `test` (`lossless_hotspot_stall`, `lossless_hotspot_stall8`) |
 | DWRR shares, quanta 1:2:3:4 | configured shares | 0.100, 0.200, 0.300, 0.400 | `test` (`classes`) |
 | Pacing at 25, 100, 200 Gb/s | configured rate | 24.99, 100.02, 200.01 Gb/s | `test` (`pacing`) |
-| Simulation speed of the 32-port model | none | about 430 cycles per CPU second (before multicast) | `test` (`sim_speed`) |
+| Simulation speed of the 32-port model | none | about 104 cycles per CPU second with multicast, the flush and quarantine and their checkers (430 before multicast), measured on a loaded machine | `test` (`sim_speed`) |
 
 Unit synthesis, ASAP7 RVT slow corner, 2.353 ns, before layout, with 20 % of
 the period as input and output delay on unit ports. The top is timed unit by
