@@ -166,6 +166,7 @@ These are estimates from the figures in the table, not a timed run.
 | --- | --- | --- | --- |
 | Zero-load latency, last beat in to first beat out | at most 80 cycles | 38 to 44 cycles over all 1,024 pairs | `test` (`latency`, one pair in seven) and `perf` (`latency_all_pairs`) |
 | Mean total queue, uniform Bernoulli unicast, N = 4, 8, 16, 32 at λ = 0.5, 0.8, 0.9, 50,000 slots | at most 5Nλ/(2(1−λ)) and 5 × OQ | met at all 12 points, 0.89 to 1.11 × the OQ model (N = 32: 8.5, 46.8 and 117.2 cells against bounds of 80, 320 and 720), measured before the live holds and the multicast order mechanism were added | `perf` (`perf_queue_n*`) |
+| Mean total queue, N = 32, λ = 0.9, 2,000 slots, round-robin and queue-proportional starter | at most 720 and 5 × OQ | 115.87 and 117.08 cells (the OQ model fed the same arrivals gives 128.32 and 129.56) | `test` (`perf_queue_n32_l090_short`, `perf_queue_n32_l090_short_qps`) |
 | Mean total queue, N = 8, λ = 0.9, 2,000 slots, round-robin and queue-proportional starter | at most 180 and 5 × OQ | 28.29 and 27.74 cells (OQ model 27.67) | `test`-style runs of `perf_queue` at 8 ports |
 | Delivered throughput, λ = 0.95, 200,000 slots, uniform, diagonal and hot-spot | at least 99.5 %, no lossless drop | 100 % of about 6.08 million cells on each pattern after the drain, no lossless drop, measured before this release's scheduler changes | `perf` (`perf_tput_*`) |
 | Single cells of one input for three outputs | one per matching (2 cycles) | 2.52 cycles apart on average at 32 ports, worst 5.25 (round-robin); 2.97 at 8 ports, 2.50 with the starter | `test` (`review_three_single_cells`) |
@@ -244,12 +245,10 @@ in `dv/top/README.rst`.
   `orphan_free_first` since its stimulus draws fanout bits of ports that are
   down: a head that left unclaimed is not freed before the next head of its
   class leaves unclaimed. The cause is not traced.
-- The 32-port tests `review_three_single_cells`, `review_mcast_order`,
-  `mcast_mix_1c_32p`, `mcast_mix_8c_32p`, `resets`, `port_disable_full` and
-  the starter forms of the shortened performance runs had not been run on
-  this design before this release and stay listed in
-  `dv/known_failing.txt` until a run shows them passing. Their 8-port forms
-  pass.
+- With the queue-proportional starter, the single cells of one input for
+  three outputs leave 4.09 cycles apart on average at 32 ports (worst
+  22.75), above the limit of 4 in `review_three_single_cells_qps`.
+  Round-robin gives 2.52 at 32 ports and the starter 2.50 at 8 ports.
 - The queue and throughput figures of `make perf` were measured before the
   live holds, the starter and multicast were added, and have not been
   measured again. The queue-proportional figure at N = 32 and λ = 0.9 is not
