@@ -131,34 +131,22 @@ the target.
 
 Every build, test, lint and elaboration step records its CPU seconds, and
 `.ci/run` ends with `.ci/times.py`, which lists them and schedules them on 8
-and on 2 quiet cores. A full CI run has not been timed for this release. The
-machine was shared with other work at a load average near 30, and the run of
-the merged tree was stopped after 64 minutes of wall time, before the 32-port
-model had finished verilating. The estimate below is put together from the
-CPU times that were measured.
+and on 2 quiet cores. A full `.ci/run` of a clean clone passed in 3,356 s of
+wall time on 8 cores (lint, elab and test 2,988 s, mutants 368 s), with
+other builds running beside it. Its CPU times:
 
-| Part | CPU time | Measured by |
-| --- | --- | --- |
-| 29 unit-bench models (all but `match_engine_p32` and the two `request_agg` models), with the run-time library | 35.8 min, of which 2.3 min Verilator | `.ci/times.py` after `make BUILD=build-ci -j2` of the unit tests, stopped before the rest |
-| 14 unit tests that ran in that make | 0.3 to 3 s each | the same |
-| Verilator run-time library, once per model kind | 20 s each, where each model compiled its own before | the same |
-| 32-port model, Verilator | over 11.5 min, unfinished when the run stopped | process CPU time in the stopped run |
-| 32-port Verilator lint | over 11 min, unfinished | the same |
-| lint at 4 ports, slang lint, elab at 4 and 16 ports | 6.4 min | CPU time of make's finished children in the stopped run |
-| 8-port model, Verilator | 1.4 min | its build log |
-| 32-port model, C++ | about 50 min | `dv/top/README.rst`, measured before multicast |
-| mutant stage, 18 rows | 37.5 min, of which 9.6 min built the catching-test models that CI takes from `make test`, so about 28 min in CI | `make BUILD=build-ci/m JOBS=2 -j2 mutants` (16 killed, 2 waived with passing proofs, the m015 control not equivalent, 43 min wall at a load near 30) |
+| Part | CPU time |
+| --- | --- |
+| 32-port model: Verilator, C++, its 22 tests | 11 min, 62 min, 124 min |
+| 8-port model: Verilator, C++, its tests | 1.3 min, 16 min, 13 min |
+| unit-bench models and tests | 72 min |
+| lint (32-port Verilator lint 9.7 min) and elab (16 ports 5.7 min) | 11 min |
+| mutant stage, 30 rows | 40 min |
+| total for lint, elab and test | 312 min |
 
-On 8 quiet cores the 32-port model is the critical path. Its Verilator run
-takes over 11.5 minutes on one core and its C++ at least 6 more on eight, so
-no 32-port top-level test can start before about 18 minutes. We estimate 25
-to 35 minutes for lint, elab and test and 5 to 8 more for the mutants. On 2
-cores the sum of the CPU times decides. The rows above come to about 2.4 CPU
-hours. The parts with no CPU figure yet (the 8-port model's C++, the
-remaining unit models, the 32-port matching-engine bench and the 8- and
-32-port top-level tests) add an estimated 1.5 to 2.3 CPU hours. CI on 2
-cores would then take about 2 to 2.4 hours, at or over the two-hour limit.
-These are estimates from the figures in the table, not a timed run.
+`.ci/times.py` schedules lint, elab and test at about 39 minutes on 8 quiet
+cores and 157 minutes on 2, and the mutant stage adds about 6 and 20
+minutes, so CI misses the two-hour limit on 2 cores (see Known issues).
 
 ## Measured results
 
@@ -285,15 +273,17 @@ in `dv/top/README.rst`.
   limit, so the ingress share stays out of CI. The starter's rows m031 to
   m043 are killed by the engine bench, except m036, whose line (a reset that
   had no effect) was taken out of the design.
-- CI time: see Build and test. Verilating the 32-port model takes over 11
-  CPU minutes, and so does the 32-port Verilator lint, so lint, elab and
-  test cannot finish in 15 minutes on 8 cores while those runs are serial.
-  The 32-port model used to compile for over 40 minutes because the
-  scheduler checkers' port loops were unrolled into single functions of
-  up to 180,000 lines and the order checker's per-VOQ assertions gave it
-  about 58,000 scopes. Those loops are now kept as loops and those
-  assertions gathered, and the compile time after that change is not yet
-  measured.
+- CI time: about 39 minutes for lint, elab and test on 8 quiet cores
+  against the aim of 15, and about three hours on 2 cores including the
+  mutants against the limit of two (Build and test). The 32-port tests take
+  124 CPU minutes because the 32-port model simulates about 105 cycles per
+  CPU second, a quarter of its speed before multicast, the flush and the
+  quarantine and their checkers were added. The 32-port model's C++ used to
+  compile for most of an hour because the scheduler checkers' port loops were
+  unrolled into functions of up to 178,000 lines and the order checker's
+  per-VOQ assertions gave it about 58,000 scopes. Those loops are now kept as
+  loops and those assertions gathered, and the C++ takes 62 CPU minutes,
+  about 8 minutes on 8 cores.
 - `make elab` reads the design at 16 and 4 ports. The 32-port run
   (`make elab-p32`) is not part of CI.
 - The bound checkers are not gated until the first reset has acted, so they
