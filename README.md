@@ -262,8 +262,8 @@ in `dv/top/README.rst`.
   multicast scheduler) reach 19 cycles, which checks only the first two
   matchings after a reset. The one-cell-VOQ property reaches 20 cycles. The
   order proof covers only the order mechanism of one input (12 cycles), not
-  the datapath from input buffer to output queue, and it was run before the
-  drain and quarantine inputs were added to that unit. The real multicast
+  the datapath from input buffer to output queue, and it ties off that
+  unit's drain and quarantine inputs. The real multicast
   scheduler's own harness is not part of the target because its bounded run
   is too slow. Unbounded runs and k-induction did not close. Details and run
   times are in `formal/README.rst`.
