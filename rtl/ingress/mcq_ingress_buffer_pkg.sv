@@ -69,4 +69,16 @@ package mcq_ingress_buffer_pkg;
     return !difference[BARRIER_W-1];
   endfunction
 
+  // VOQ number of a one-hot grant over all VOQs
+  function automatic voq_t voq_of(logic [NUM_VOQ-1:0] one_hot);
+    voq_t index;
+    index = '0;
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      if (one_hot[v]) begin
+        index = index | voq_t'(v);
+      end
+    end
+    return index;
+  endfunction
+
 endpackage

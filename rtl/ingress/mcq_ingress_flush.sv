@@ -116,17 +116,6 @@ module mcq_ingress_flush
   class_mask_t                   pending_any;
   class_mask_t                   send_pick;
 
-  function automatic voq_t encode(logic [NUM_VOQ-1:0] one_hot);
-    voq_t index;
-    index = '0;
-    for (int v = 0; v < NUM_VOQ; v++) begin
-      if (one_hot[v]) begin
-        index = index | voq_t'(v);
-      end
-    end
-    return index;
-  endfunction
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       request <= '0;
@@ -281,7 +270,7 @@ module mcq_ingress_flush
   );
 
   assign drain_valid = drain_grant != '0;
-  assign drain_voq   = encode(drain_grant);
+  assign drain_voq   = voq_of(drain_grant);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -131,17 +131,6 @@ module mcq_ingress_order
   logic     [INC_COUNT_W-1:0] inc_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic voq_t encode(logic [NUM_VOQ-1:0] one_hot);
-    voq_t index;
-    index = '0;
-    for (int v = 0; v < NUM_VOQ; v++) begin
-      if (one_hot[v]) begin
-        index = index | voq_t'(v);
-      end
-    end
-    return index;
-  endfunction
-
   // Enqueue: release at once when nothing unreleased is ahead and every
   // older multicast cell naming the output is claimed for it
   assign enqueue_unicast = enqueue_valid && !enqueue_mcast;
@@ -157,9 +146,8 @@ module mcq_ingress_order
   // installed is seen in the next cycle
   always_comb begin
     for (int v = 0; v < NUM_VOQ; v++) begin
-      draining[v]    = drain_columns[v/NUM_CLASSES];
-      ready[v]       = blocked[v] && !moving[v] && reached(claimed[v], front_barrier[v])
-          && !draining[v];
+      draining[v] = drain_columns[v/NUM_CLASSES];
+      ready[v] = blocked[v] && !moving[v] && reached(claimed[v], front_barrier[v]) && !draining[v];
       below_limit[v] = released[v] < SCHED_LIMIT;
     end
   end
@@ -178,7 +166,7 @@ module mcq_ingress_order
   );
 
   assign pick_valid = walk_grant != '0;
-  assign pick_voq   = encode(walk_grant);
+  assign pick_voq   = voq_of(walk_grant);
   assign pick_inc   = (walk_grant & below_limit) != '0;
 
   always_ff @(posedge clk) begin
