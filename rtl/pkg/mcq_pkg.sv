@@ -4,14 +4,22 @@
 `define MCQ_NUM_PORTS 32
 `endif
 
+// Smaller buffers and beats for the formal proofs only
+`ifndef MCQ_IB_CELLS
+`define MCQ_IB_CELLS 1024
+`endif
+`ifndef MCQ_DATA_W
+`define MCQ_DATA_W 512
+`endif
+
 package mcq_pkg;
 
   // Architecture parameters
   localparam int unsigned NUM_PORTS = `MCQ_NUM_PORTS;
   localparam int unsigned NUM_CLASSES = 8;
-  localparam int unsigned DATA_W = 512;
+  localparam int unsigned DATA_W = `MCQ_DATA_W;
   localparam int unsigned BEATS = 4;
-  localparam int unsigned IB_CELLS = 1024;
+  localparam int unsigned IB_CELLS = `MCQ_IB_CELLS;
   localparam int unsigned OQ_CELLS = 256;
   localparam int unsigned ITER_MAX = 4;
 
