@@ -3,7 +3,8 @@
 # within FORMAL_TIMEOUT seconds; a failure, an error, an undecided proof or a
 # time-out fails the target. The cover tasks show that the assumptions leave
 # the checked events reachable.
-FORMAL_PROOFS := match_free_bmc match_free_cover voq_bmc voq_cover order_bmc order_cover
+FORMAL_PROOFS := match_free_bmc match_free_cover voq_bmc voq_cover order_bmc order_cover \
+  mcast_narrow_bmc mcast_narrow_cover
 FORMAL_TIMEOUT ?= 900
 
 formal_folder = $(firstword $(subst _, ,$(1)))

@@ -1,19 +1,24 @@
 [tasks]
 tied_pdr tied pdr
-free_pdr free pdr
+free_pdr free pdr plain
 mcast_pdr mcast pdr
 tied_bmc tied bmc
-free_bmc free bmc
-free_cover free cover
+free_bmc free bmc plain
+free_cover free cover plain
 mcast_bmc mcast bmc
 mcast_cover mcast cover
-free_abc free abc
+free_abc free abc plain
+free_kind free kind induction
+free_inv_bmc free bmc induction
 mcast_abc mcast abc
 
 [options]
 pdr: mode prove
+kind: mode prove
+kind: depth 3
 bmc: mode bmc
 free_bmc: depth 19
+free_inv_bmc: depth 19
 tied_bmc: depth 22
 mcast_bmc: depth 22
 abc: mode bmc
@@ -23,14 +28,16 @@ cover: depth 19
 
 [engines]
 pdr: abc pdr
+kind: smtbmc yices
 bmc: smtbmc yices
 cover: smtbmc yices
 abc: abc bmc3
 
 [script]
 tied: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_FORMAL_NO_MCAST -f match.f --top mcq_match_formal
-free: read_slang -D MCQ_NUM_PORTS=4 -f match.f --top mcq_match_formal
-mcast: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_FORMAL_REAL_MCAST -f match_mcast.f --top mcq_match_formal
+plain: read_slang -D MCQ_NUM_PORTS=4 -f match.f --top mcq_match_formal
+induction: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_FORMAL_INDUCTION -f match.f --top mcq_match_formal
+mcast: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_IB_CELLS=16 -D MCQ_FORMAL_REAL_MCAST -f match_mcast.f --top mcq_match_formal -G HEAD_INPUTS=2 -G HEAD_CLASSES=1
 prep -top mcq_match_formal
 
 [files]

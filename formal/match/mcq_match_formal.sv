@@ -7,7 +7,11 @@
 // nor its slot numbers.
 module mcq_match_formal
   import mcq_pkg::*;
-(
+#(
+    // Inputs and classes that may present a multicast head cell
+    parameter int unsigned HEAD_INPUTS  = NUM_PORTS,
+    parameter int unsigned HEAD_CLASSES = NUM_CLASSES
+) (
     input logic  clk,
     input logic  rst_n,
     input logic  watch,
@@ -37,12 +41,12 @@ module mcq_match_formal
     input class_t     [NUM_PORTS-1:0] late_out_class,
 
     // Input buffer side of the real multicast scheduler
-    input class_mask_t [  NUM_PORTS-1:0]                  head_valid,
-    input ib_addr_t    [  NUM_PORTS-1:0][NUM_CLASSES-1:0] head_addr,
-    input port_mask_t  [  NUM_PORTS-1:0][NUM_CLASSES-1:0] head_fanout,
-    input port_mask_t  [  NUM_PORTS-1:0][NUM_CLASSES-1:0] order_block,
-    input port_mask_t  [  NUM_PORTS-1:0][NUM_CLASSES-1:0] order_single,
-    input class_mask_t [  NUM_PORTS-1:0]                  bp
+    input class_mask_t [NUM_PORTS-1:0]                  head_valid,
+    input ib_addr_t    [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_addr,
+    input port_mask_t  [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_fanout,
+    input port_mask_t  [NUM_PORTS-1:0][NUM_CLASSES-1:0] order_block,
+    input port_mask_t  [NUM_PORTS-1:0][NUM_CLASSES-1:0] order_single,
+    input class_mask_t [NUM_PORTS-1:0]                  bp
 );
 
   // Snapshot to issue, from the architecture's matching engine budget
@@ -86,14 +90,14 @@ module mcq_match_formal
   class_t [NUM_PORTS-1:0] advance_class;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assign backpressure[p].bp      = bp[p];
-    assign head[p].head_valid      = head_valid[p];
-    assign head[p].head_addr       = head_addr[p];
-    assign head[p].head_fanout     = head_fanout[p];
-    assign head[p].order_block     = order_block[p];
-    assign head[p].order_single    = order_single[p];
-    assign advance_valid[p]        = head[p].advance_valid;
-    assign advance_class[p]        = head[p].advance_class;
+    assign backpressure[p].bp   = bp[p];
+    assign head[p].head_valid   = head_valid[p];
+    assign head[p].head_addr    = head_addr[p];
+    assign head[p].head_fanout  = head_fanout[p];
+    assign head[p].order_block  = order_block[p];
+    assign head[p].order_single = order_single[p];
+    assign advance_valid[p]     = head[p].advance_valid;
+    assign advance_class[p]     = head[p].advance_class;
   end
 
   mcq_mcast_sched u_mcast (
@@ -103,6 +107,7 @@ module mcq_match_formal
       .bp        (backpressure),
       .hold_valid(snapshot.hold_valid),
       .hold      (snapshot.hold),
+      .hold_firm (snapshot.hold_firm),
       .hold_class(snapshot.hold_class),
       .mcast     (mcast),
       .head      (head)
@@ -300,6 +305,98 @@ module mcq_match_formal
 
   assume_heads_kept :
   assume property (@(posedge clk) !started || heads_kept);
+
+  // Heads only where the parameters allow
+  logic heads_narrow;
+
+  always_comb begin
+    heads_narrow = 1'b1;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        if (head_valid[i][c] && (i >= HEAD_INPUTS || c >= HEAD_CLASSES)) begin
+          heads_narrow = 1'b0;
+        end
+      end
+    end
+  end
+
+  assume_heads_narrow :
+  assume property (@(posedge clk) heads_narrow);
+
+  // Addresses of new heads count up per input and class, so a moved head's
+  // address is not seen again within the life of its matchings. In the
+  // buffer the address stays allocated until the cell is read out.
+  ib_addr_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] next_addr;
+  logic                                      addr_fresh;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_addr <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          if (head_valid[i][c] && !last_valid[i][c]) begin
+            next_addr[i][c] <= next_addr[i][c] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    addr_fresh = 1'b1;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        if (head_valid[i][c] && !last_valid[i][c] && head_addr[i][c] != next_addr[i][c]) begin
+          addr_fresh = 1'b0;
+        end
+      end
+    end
+  end
+
+  assume_addr_fresh :
+  assume property (@(posedge clk) !started || !rst_n || addr_fresh);
+
+  // The buffer is reset with the scheduler and shows no head in reset
+  assume_no_head_in_reset :
+  assume property (@(posedge clk) rst_n || head_valid == '0);
+
+  // A port that falls stays down through its disable sequence, which lasts
+  // longer than any matching in flight
+  localparam int unsigned DOWN_W = $clog2(FLUSH_DRAIN_CYCLES + 1);
+
+  port_mask_t                             up_since_reset;
+  logic       [NUM_PORTS-1:0][DOWN_W-1:0] down_for;
+  logic                                   rise_allowed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      up_since_reset <= '0;
+      down_for       <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (port_up[p]) begin
+          up_since_reset[p] <= 1'b1;
+          down_for[p]       <= '0;
+        end else if (32'(down_for[p]) < FLUSH_DRAIN_CYCLES) begin
+          down_for[p] <= down_for[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rise_allowed = 1'b1;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (port_up[p] && up_since_reset[p] && down_for[p] != '0 &&
+          32'(down_for[p]) < FLUSH_DRAIN_CYCLES) begin
+        rise_allowed = 1'b0;
+      end
+    end
+  end
+
+  assume_port_down_kept :
+  assume property (@(posedge clk) !rst_n || rise_allowed);
 `else
   assume_early_rules :
   assume property (@(posedge clk) !rst_n || !mcast.early_valid || early_rules);
@@ -449,9 +546,9 @@ module mcq_match_formal
   // mask the engine may apply and more, so maximality is asserted over a
   // subset of the requests open at the load.
   logic [MAX_INFLIGHT-1:0] older;
-  logic       touched;
-  logic       older_holds_pair;
-  logic       pair_issued;
+  logic                    touched;
+  logic                    older_holds_pair;
+  logic                    pair_issued;
 
   always_comb begin
     older_holds_pair = 1'b0;
@@ -534,6 +631,138 @@ module mcq_match_formal
 
   flight_bounded :
   assert property (@(posedge clk) !rst_n || 32'(issue_open) <= MAX_INFLIGHT);
+
+  // The invariants below exist for k-induction and make the bounded run
+  // several times slower, so they are built only where asked for
+`ifdef MCQ_FORMAL_INDUCTION
+  // Induction strengthening: the harness counts follow the engine's stage
+  // line, which carries every matching from its snapshot to its issue. The
+  // engine issues 14 cycles after the snapshot and fills late two before.
+  localparam int unsigned STAGES = 14;
+  localparam int unsigned STAGE_LATE = STAGES - 2;
+
+  logic [    STAGES:1] stage_valid;
+  logic [FLIGHT_W-1:0] stage_all;
+  logic [FLIGHT_W-1:0] stage_before_late;
+  logic [FLIGHT_W-1:0] stage_older;
+  logic [FLIGHT_W-1:0] stage_older_late;
+  logic                stage_watched;
+
+  assign stage_valid = u_engine.stage_valid;
+
+  always_comb begin
+    stage_all         = '0;
+    stage_before_late = '0;
+    stage_older       = '0;
+    stage_older_late  = '0;
+    stage_watched     = 1'b0;
+    for (int unsigned n = 1; n <= STAGES; n++) begin
+      if (stage_valid[n]) begin
+        stage_all = stage_all + 1'b1;
+        if (n <= STAGE_LATE) begin
+          stage_before_late = stage_before_late + 1'b1;
+        end
+        if (n > 32'(age) + 1) begin
+          stage_older = stage_older + 1'b1;
+          if (n <= STAGE_LATE) begin
+            stage_older_late = stage_older_late + 1'b1;
+          end
+        end
+        if (n == 32'(age) + 1) begin
+          stage_watched = 1'b1;
+        end
+      end
+    end
+  end
+
+  flight_counted :
+  assert property (@(posedge clk) !rst_n ||
+                   (issue_open == stage_all && early_open == FLIGHT_W'(stage_valid[1]) &&
+                    late_open == stage_before_late));
+
+  watched_in_stage :
+  assert property (@(posedge clk) !rst_n || !tracking ||
+                   (stage_watched && early_seen == (age != '0) &&
+                    late_seen == (32'(age) >= STAGE_LATE) && issue_ahead == stage_older &&
+                    (early_seen || early_ahead == '0) &&
+                    (late_seen || late_ahead == stage_older_late)));
+
+  // Every stage holds a snapshot taken on an even phase, numbered as the
+  // engine numbered it, and the slots valid are those of the stages
+  logic                    stages_timed;
+  logic [MAX_INFLIGHT-1:0] stage_slots;
+
+  always_comb begin
+    stages_timed = 1'b1;
+    stage_slots  = '0;
+    for (int unsigned n = 1; n <= STAGES; n++) begin
+      if (stage_valid[n]) begin
+        if (phase[0] != n[0] ||
+            u_engine.stage_number[n][INFLIGHT_W-1:0] !=
+            INFLIGHT_W'(u_engine.number - INFLIGHT_W'((n + 1) / 2))) begin
+          stages_timed = 1'b0;
+        end
+        stage_slots[u_engine.stage_number[n][INFLIGHT_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  stage_line_timed :
+  assert property (@(posedge clk) !rst_n || stages_timed);
+
+  slots_from_stages :
+  assert property (@(posedge clk) !rst_n || snapshot.hold_valid == stage_slots);
+
+  // The watched snapshot is the one stored in its slot, a unicast match is
+  // a request of its slot, and the issue shows the matches of the slot in
+  // the last stage
+  logic [INFLIGHT_W-1:0] watched_slot;
+  logic [INFLIGHT_W-1:0] issue_slot;
+  logic                  slot_pair_matched;
+
+  assign watched_slot = u_engine.stage_number[32'(age)+1][INFLIGHT_W-1:0];
+  assign issue_slot = u_engine.stage_number[STAGES][INFLIGHT_W-1:0];
+  assign slot_pair_matched = u_engine.u_state.uc_valid[watched_slot][held_in] &&
+      u_engine.u_state.uc_dest[watched_slot][held_in] == held_out;
+
+  // The load drops requests from the stored copy, so only the implication
+  // holds after it
+  watched_stored :
+  assert property (@(posedge clk) !rst_n || !tracking ||
+                   ((!u_engine.u_store.req[watched_slot][held_in][held_out] || watched_req) &&
+                    (!watched_req ||
+                     u_engine.u_store.tclass[watched_slot][held_in][held_out] == watched_class)));
+
+  logic matches_requested;
+
+  always_comb begin
+    matches_requested = 1'b1;
+    for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        if (snapshot.hold_valid[k] && u_engine.u_state.uc_valid[k][i] &&
+            !u_engine.u_store.req[k][i][u_engine.u_state.uc_dest[k][i]]) begin
+          matches_requested = 1'b0;
+        end
+      end
+    end
+  end
+
+  watched_match_requested :
+  assert property (@(posedge clk) !rst_n || !tracking || !slot_pair_matched ||
+                   u_engine.u_store.req[watched_slot][held_in][held_out]);
+
+  slot_matches_requested :
+  assert property (@(posedge clk) !rst_n || matches_requested);
+
+  issue_from_slot :
+  assert property (@(posedge clk) !rst_n || issue.valid == stage_valid[STAGES]);
+
+  issue_pair_from_slot :
+  assert property (@(posedge clk) !rst_n || !issue.valid || !pair_matched ||
+                   (u_engine.u_state.uc_valid[issue_slot][held_in] &&
+                    u_engine.u_state.uc_dest[issue_slot][held_in] == held_out &&
+                    in_view.tclass == u_engine.u_store.tclass[issue_slot][held_in][held_out]));
+`endif
 
   // The proof is not vacuous: a watched issue with a matched pair, and one
   // with a multicast claim at the watched output

@@ -1,5 +1,7 @@
 [tasks]
 bmc
+narrow_bmc bmc narrow
+narrow_cover cover narrow
 abc
 cover
 
@@ -17,7 +19,8 @@ abc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D MCQ_NUM_PORTS=4 -f mcast.f --top mcq_mcast_formal
+~narrow: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_IB_CELLS=16 -f mcast.f --top mcq_mcast_formal
+narrow: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_IB_CELLS=16 -f mcast.f --top mcq_mcast_formal -G HEAD_INPUTS=2 -G HEAD_CLASSES=1
 prep -top mcq_mcast_formal
 
 [files]

@@ -7,22 +7,27 @@
 // mcq_mcast_sched_chk, which this harness proves.
 module mcq_mcast_formal
   import mcq_pkg::*;
-(
+#(
+    // Inputs and classes that may present a head cell
+    parameter int unsigned HEAD_INPUTS  = NUM_PORTS,
+    parameter int unsigned HEAD_CLASSES = NUM_CLASSES
+) (
     input logic clk,
     input logic rst_n,
 
-    input logic                                                    snap,
-    input port_mask_t                                              uc_request,
-    input level_t      [   NUM_PORTS-1:0]                          uc_level,
-    input port_mask_t                                              in_free,
-    input port_mask_t                                              out_free,
-    input logic        [MAX_INFLIGHT-1:0]                          hold_valid,
+    input logic                                                         snap,
+    input port_mask_t                                                   uc_request,
+    input level_t      [   NUM_PORTS-1:0]                               uc_level,
+    input port_mask_t                                                   in_free,
+    input port_mask_t                                                   out_free,
+    input logic        [MAX_INFLIGHT-1:0]                               hold_valid,
     input logic        [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold,
+    input logic        [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_firm,
     input class_t      [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_class,
-    input global_cfg_t                                             glb,
-    input class_cfg_t  [ NUM_CLASSES-1:0]                          cls,
-    input port_cfg_t   [   NUM_PORTS-1:0]                          port,
-    input port_mask_t                                              port_up,
+    input global_cfg_t                                                  glb,
+    input class_cfg_t  [ NUM_CLASSES-1:0]                               cls,
+    input port_cfg_t   [   NUM_PORTS-1:0]                               port,
+    input port_mask_t                                                   port_up,
 
     input class_mask_t [NUM_PORTS-1:0]                  head_valid,
     input ib_addr_t    [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_addr,
@@ -65,6 +70,7 @@ module mcq_mcast_formal
       .bp        (backpressure),
       .hold_valid(hold_valid),
       .hold      (hold),
+      .hold_firm (hold_firm),
       .hold_class(hold_class),
       .mcast     (mcast),
       .head      (head)
@@ -80,11 +86,42 @@ module mcq_mcast_formal
   assume_first_cycle_reset :
   assume property (@(posedge clk) started || !rst_n);
 
+  // A matched hold is a hold of a valid slot, a matching matches an input to
+  // one output, and a match stays until its slot is freed
+  logic [MAX_INFLIGHT-1:0]                               last_hold_valid;
+  logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] last_hold_firm;
+  logic                                                  firm_rules;
+
+  always_ff @(posedge clk) begin
+    last_hold_valid <= hold_valid;
+    last_hold_firm  <= hold_firm;
+  end
+
+  always_comb begin
+    firm_rules = 1'b1;
+    for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        if ((hold_firm[k][i] & ~hold[k][i]) != '0 || $countones(
+                hold_firm[k][i]
+            ) > 1 || (!hold_valid[k] && hold_firm[k][i] != '0)) begin
+          firm_rules = 1'b0;
+        end
+        if (started && last_hold_valid[k] && hold_valid[k] &&
+            (last_hold_firm[k][i] & ~hold_firm[k][i]) != '0) begin
+          firm_rules = 1'b0;
+        end
+      end
+    end
+  end
+
+  assume_firm_rules :
+  assume property (@(posedge clk) firm_rules);
+
   // Engine timing
-  phase_t                                   phase;
-  logic   [INFLIGHT_W-1:0]                  number;
-  logic   [LATE_AFTER_EARLY:1]              early_line;
-  logic   [LATE_AFTER_EARLY:1][INFLIGHT_W-1:0] slot_line;
+  phase_t                                        phase;
+  logic   [      INFLIGHT_W-1:0]                 number;
+  logic   [LATE_AFTER_EARLY+1:1]                 early_line;
+  logic   [LATE_AFTER_EARLY+1:1][INFLIGHT_W-1:0] slot_line;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -96,17 +133,17 @@ module mcq_mcast_formal
       if (!phase[0]) begin
         number <= number + 1'b1;
       end
-      early_line <= {early_line[LATE_AFTER_EARLY-1:1], snap && !phase[0]};
+      early_line <= {early_line[LATE_AFTER_EARLY:1], snap && !phase[0]};
     end
-    slot_line <= {slot_line[LATE_AFTER_EARLY-1:1], number};
+    slot_line <= {slot_line[LATE_AFTER_EARLY:1], number};
   end
 
   assign mcast.early_valid      = early_line[1];
   assign mcast.early_slot       = slot_line[1];
   assign mcast.early_uc_request = early_line[1] ? uc_request : '0;
   assign mcast.early_uc_level   = uc_level;
-  assign mcast.late_valid       = early_line[LATE_AFTER_EARLY];
-  assign mcast.late_slot        = slot_line[LATE_AFTER_EARLY];
+  assign mcast.late_valid       = early_line[LATE_AFTER_EARLY+1];
+  assign mcast.late_slot        = slot_line[LATE_AFTER_EARLY+1];
   assign mcast.late_in_free     = in_free;
   assign mcast.late_out_free    = out_free;
 
@@ -157,6 +194,98 @@ module mcq_mcast_formal
 
   assume_heads_kept :
   assume property (@(posedge clk) !started || heads_kept);
+
+  // Heads only where the parameters allow
+  logic heads_narrow;
+
+  always_comb begin
+    heads_narrow = 1'b1;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        if (head_valid[i][c] && (i >= HEAD_INPUTS || c >= HEAD_CLASSES)) begin
+          heads_narrow = 1'b0;
+        end
+      end
+    end
+  end
+
+  assume_heads_narrow :
+  assume property (@(posedge clk) heads_narrow);
+
+  // Addresses of new heads count up per input and class, so a moved head's
+  // address is not seen again within the life of its matchings. In the
+  // buffer the address stays allocated until the cell is read out.
+  ib_addr_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] next_addr;
+  logic                                      addr_fresh;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_addr <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          if (head_valid[i][c] && !last_valid[i][c]) begin
+            next_addr[i][c] <= next_addr[i][c] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    addr_fresh = 1'b1;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        if (head_valid[i][c] && !last_valid[i][c] && head_addr[i][c] != next_addr[i][c]) begin
+          addr_fresh = 1'b0;
+        end
+      end
+    end
+  end
+
+  assume_addr_fresh :
+  assume property (@(posedge clk) !started || !rst_n || addr_fresh);
+
+  // The buffer is reset with the scheduler and shows no head in reset
+  assume_no_head_in_reset :
+  assume property (@(posedge clk) rst_n || head_valid == '0);
+
+  // A port that falls stays down through its disable sequence, which lasts
+  // longer than any matching in flight
+  localparam int unsigned DOWN_W = $clog2(FLUSH_DRAIN_CYCLES + 1);
+
+  port_mask_t                             up_since_reset;
+  logic       [NUM_PORTS-1:0][DOWN_W-1:0] down_for;
+  logic                                   rise_allowed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      up_since_reset <= '0;
+      down_for       <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (port_up[p]) begin
+          up_since_reset[p] <= 1'b1;
+          down_for[p]       <= '0;
+        end else if (32'(down_for[p]) < FLUSH_DRAIN_CYCLES) begin
+          down_for[p] <= down_for[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rise_allowed = 1'b1;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (port_up[p] && up_since_reset[p] && down_for[p] != '0 &&
+          32'(down_for[p]) < FLUSH_DRAIN_CYCLES) begin
+        rise_allowed = 1'b0;
+      end
+    end
+  end
+
+  assume_port_down_kept :
+  assume property (@(posedge clk) !rst_n || rise_allowed);
 
   // Not vacuous: a late fill that claims, and a head moved on
   cover_late_claim :

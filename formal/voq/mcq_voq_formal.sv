@@ -40,10 +40,15 @@ module mcq_voq_formal
   assign cfg.port    = port;
   assign cfg.port_up = port_up;
 
+  // Quarantine and port flush are left out: they zero counts
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assign count[p].inc_valid = inc_valid[p];
-    assign count[p].inc_voq   = inc_voq[p];
-    assign backpressure[p].bp = bp[p];
+    assign count[p].inc_valid     = inc_valid[p];
+    assign count[p].inc_voq       = inc_voq[p];
+    assign count[p].freeze_valid  = 1'b0;
+    assign count[p].freeze_voq    = '0;
+    assign count[p].release_valid = 1'b0;
+    assign count[p].release_voq   = '0;
+    assign backpressure[p].bp     = bp[p];
   end
 
   // Unicast only: the multicast scheduler claims nothing
@@ -70,7 +75,8 @@ module mcq_voq_formal
       .count   (count),
       .bp      (backpressure),
       .snapshot(snapshot),
-      .issue   (issue)
+      .issue   (issue),
+      .flush   ('0)
   );
 
   mcq_match_engine u_engine (
@@ -132,6 +138,11 @@ module mcq_voq_formal
   // No issue takes a cell the VOQ does not hold
   issue_holds_cell :
   assert property (@(posedge clk) !rst_n || !leave || cells != '0);
+
+  // The harness count is the design's count of the watched VOQ
+  cells_counted :
+  assert property (@(posedge clk) !rst_n ||
+                   32'(cells) == 32'(u_agg.sched_count[held_in][held_out][held_class]));
 
   // Not vacuous: one cell taken, and two matchings in flight for the VOQ
   cover_single_cell_issued :

@@ -1,6 +1,7 @@
 [tasks]
 pdr
 kind
+kind_probe kindp
 bmc
 cover
 
@@ -8,6 +9,8 @@ cover
 pdr: mode prove
 kind: mode prove
 kind: depth 20
+kindp: mode prove
+kindp: depth 3
 bmc: mode bmc
 bmc: depth 20
 cover: mode cover
@@ -16,6 +19,7 @@ cover: depth 30
 [engines]
 pdr: abc pdr
 kind: smtbmc yices
+kindp: smtbmc yices
 bmc: smtbmc yices
 cover: smtbmc yices
 
