@@ -572,7 +572,12 @@ claimed or removed for that output, and that from two cycles after its
 enqueue until it is dequeued its output is hidden from multicast heads of
 its class once those claims are in. The input buffer's queues, banks and
 multicast heads, the crossbar and the output queue are not part of the
-proof.
+proof, and the unit's drain, quarantine and multicast reclaim inputs are
+tied off in it, so drops and reclaims are checked only in simulation. No
+formal proof covers the order from the input buffer to the output queue.
+The package takes ``MCQ_IB_CELLS`` and ``MCQ_DATA_W`` as defines so that
+such a proof can shrink the buffer and the beat, but its harness does not
+exist yet.
 
 The scheduler starts a matching every two cycles and each takes 14 cycles
 from its snapshot to its issue, so up to seven older matchings are in flight

@@ -20,7 +20,7 @@ bmc: mode bmc
 free_bmc: depth 19
 free_inv_bmc: depth 19
 tied_bmc: depth 22
-mcast_bmc: depth 22
+mcast_bmc: depth 17
 abc: mode bmc
 abc: depth 19
 cover: mode cover

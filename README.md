@@ -263,10 +263,12 @@ in `dv/top/README.rst`.
   matchings after a reset. The one-cell-VOQ property reaches 20 cycles. The
   order proof covers only the order mechanism of one input (12 cycles), not
   the datapath from input buffer to output queue, and it ties off that
-  unit's drain and quarantine inputs. The real multicast
-  scheduler's own harness is not part of the target because its bounded run
-  is too slow. Unbounded runs and k-induction did not close. Details and run
-  times are in `formal/README.rst`.
+  unit's drain and quarantine inputs. The real multicast scheduler is
+  proved to 20 cycles only with heads on two inputs in one class, which
+  reaches one late fill. k-induction does not close on the matching or VOQ
+  harnesses, and the invariants added so far and the state each induction
+  step now starts from are listed in `formal/README.rst` with the run
+  times.
 - Mutants: m009 is killed by `csr_short_reset_p4`, m016 and m018 are waived
   with eqy equivalence proofs, and m017 and m019 left the table because they
   do not build. m027 in admission is equivalent but over the two-waiver
