@@ -265,7 +265,8 @@ in `dv/top/README.rst`.
   the datapath from input buffer to output queue, and it ties off that
   unit's drain and quarantine inputs. The real multicast scheduler is
   proved to 20 cycles only with heads on two inputs in one class, which
-  reaches one late fill. k-induction does not close on the matching or VOQ
+  reaches one late fill, and the engine with it to 17 cycles, which ends
+  before the first issue that carries a multicast claim. k-induction does not close on the matching or VOQ
   harnesses, and the invariants added so far and the state each induction
   step now starts from are listed in `formal/README.rst` with the run
   times.
