@@ -30,6 +30,7 @@ void Scoreboard::retire_missing(Expected& cell) {
     index_.erase(index_key(cell.key, cell.dest));
     if (cell.loose) {
         ++loose_lost;
+        if (on_loose_lost) on_loose_lost(cell);
         return;
     }
     if (cell.mcast) {
@@ -124,6 +125,12 @@ void Scoreboard::mcast_settle(uint64_t key) {
 void Scoreboard::loosen_pending() {
     for (auto& flow : flows_)
         for (auto& cell : flow.second) cell.loose = true;
+}
+
+void Scoreboard::loosen_pending_if(const std::function<bool(const Expected&)>& match) {
+    for (auto& flow : flows_)
+        for (auto& cell : flow.second)
+            if (match(cell)) cell.loose = true;
 }
 
 std::vector<Expected> Scoreboard::drop_pending_if(const std::function<bool(const Expected&)>& match,

@@ -39,6 +39,9 @@ public:
     // Every cell still pending may now vanish without a count
     void loosen_pending();
 
+    // Marks the pending cells that match as loose
+    void loosen_pending_if(const std::function<bool(const Expected&)>& match);
+
     // Removes the pending cells that match, as dropped for a counted reason
     std::vector<Expected> drop_pending_if(const std::function<bool(const Expected&)>& match, const char* reason);
 
@@ -54,6 +57,7 @@ public:
 
     std::function<void(const Expected&)> on_expect;
     std::function<void(const Expected&, uint64_t first_cycle)> on_delivered;
+    std::function<void(const Expected&)> on_loose_lost;
 
     // Lossy cells that never left, by input and class
     std::vector<std::array<uint64_t, kNumClasses>> missing;

@@ -115,3 +115,12 @@ $(eval $(call mcq_top_test,perf_tput_uniform_short_qps,top32,+seed=perf_tput_uni
 $(eval $(call mcq_top_test,free_list_lossless,top8,+seed=free_list_lossless_8p))
 $(eval $(call mcq_top_test,free_list_lossless_return,top8,+seed=free_list_lossless_return_8p +stride=3 +rounds=2))
 $(eval $(call mcq_top_test,free_list_lossless_spread,top8,+seed=free_list_lossless_spread_8p +stride=3))
+
+# Features combined under mixed unicast and multicast traffic: port disables, scheduler writes, memory errors, resets, back-pressure
+$(eval $(call mcq_top_test,stress_disable_8p,top8,+seed=stress_disable_8p +cycles=12000))
+$(eval $(call mcq_top_test,stress_sched_8p,top8,+seed=stress_sched_8p +sched=1 +cycles=12000))
+$(eval $(call mcq_top_test,stress_ecc_8p,top8,+seed=stress_ecc_8p +sched=1 +ecc=1 +cycles=12000))
+$(eval $(call mcq_top_test,stress_resets_8p,top8,+seed=stress_resets_8p +sched=1 +ecc=1 +resets=1 +cycles=12000))
+$(eval $(call mcq_top_test,stress_backpressure_8p,top8,+seed=stress_backpressure_8p +disables=0 +backpressure=1 +gap_min=2000 +gap_max=5000 +cycles=12000))
+$(eval $(call mcq_top_test,stress_mcast_flush_8p,top8,+seed=stress_mcast_flush_8p +self=1 +cells=2))
+$(eval $(call mcq_top_test,stress_mcast_flush_partial_8p,top8,+seed=stress_mcast_flush_partial_8p +partial=1 +cells=2))

@@ -1006,6 +1006,8 @@ void test_review_mcast_alternate(Env& env, const TestArgs& args);
 void test_mcast_lossless_backpressure(Env& env, const TestArgs& args);
 void test_mcast_weight(Env& env, const TestArgs& args);
 void test_free_list_lossless(Env& env, const TestArgs& args);
+void test_stress(Env& env, const TestArgs& args);
+void test_stress_mcast_flush(Env& env, const TestArgs& args);
 
 const TestEntry* find_test(const std::string& test) {
     static const std::vector<TestEntry> table = {
@@ -1047,6 +1049,8 @@ const TestEntry* find_test(const std::string& test) {
         {"mcast_lossless_backpressure", true, test_mcast_lossless_backpressure},
         {"mcast_weight", true, test_mcast_weight},
         {"free_list_lossless", true, test_free_list_lossless},
+        {"stress", true, test_stress},
+        {"stress_mcast_flush", true, test_stress_mcast_flush},
     };
     const TestEntry* best = nullptr;
     size_t best_length = 0;

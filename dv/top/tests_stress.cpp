@@ -1,0 +1,840 @@
+// Stress tests: port disables, scheduler writes, memory errors, resets and back-pressure under mixed traffic
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <sstream>
+#include <unordered_map>
+#include <unordered_set>
+
+#include "env.h"
+#include "ram_access.h"
+#include "test_steps.h"
+#include "tests.h"
+
+namespace mcq {
+
+namespace {
+
+using namespace steps;
+
+constexpr uint32_t kStatusDisabled = 0x4;
+constexpr uint32_t kIrqEccUncorrectable = 1u << 3;
+constexpr uint32_t kIrqEccCorrected = 1u << 4;
+constexpr uint32_t kIrqAll = 0x1F;
+constexpr int kLogs = 6;
+constexpr int kDataBanks = 4;
+constexpr uint64_t kNever = ~0ull;
+
+// A cell for an output whose last beat came this soon after the port_up of
+// the output fell is stored before the flush starts (drain of 29 cycles)
+constexpr uint64_t kFlushMargin = 24;
+
+// Corrected reads one flip of a whole RAM may cause: every word read once for
+// each copy of a multicast cell
+constexpr uint64_t kReadsPerFlip = 8 * reg::kIbCells;
+
+void shuffle(std::vector<int>& list, Rng& rng) {
+    for (size_t i = list.size(); i > 1; --i) std::swap(list[i - 1], list[rng.below(static_cast<uint32_t>(i))]);
+}
+
+// The cells of a disabled input leave the scoreboard as flushed
+void predict_discarded(Env& env, int input) {
+    env.scoreboard.drop_pending_if([&](const Expected& cell) { return cell.src == input || cell.dest == input; },
+                                   "flushed by a port disable");
+}
+
+uint32_t log_status(int n) { return 0x0040 + 8 * static_cast<uint32_t>(n); }
+
+// Cells lost in a disable or a reset. The pins do not show whether such a
+// cell was congestion dropped at its input or flushed at its input or at its
+// output, so the ledger keeps, for each, the counters it may have added to.
+class LossLedger {
+public:
+    explicit LossLedger(Env& env) : env_(env), windows_(static_cast<size_t>(env.ports)) {}
+
+    struct Lost {
+        int src = 0;
+        int cls = 0;
+        bool mcast = false;
+        bool lossy = false;
+        bool weak = false;  // a core or register reset may have emptied it uncounted
+        int copies = 0;
+        int down_copies = 0;
+        uint64_t places = 0;
+        uint64_t dests = 0;
+        uint64_t arrival = 0;
+    };
+
+    void attach() {
+        env_.scoreboard.on_loose_lost = [this](const Expected& cell) { note_lost(cell); };
+        env_.scoreboard.on_delivered = [this](const Expected& cell, uint64_t first) { note_delivered(cell, first); };
+        env_.on_cycle.push_back([this] { watch(); });
+    }
+
+    // Pending cells from or to these ports may now vanish
+    void loosen(uint64_t ports, bool weak) {
+        const uint64_t now = env_.cycle;
+        env_.scoreboard.loosen_pending_if([&](const Expected& cell) {
+            if (!((ports >> cell.src) & 1) && !((ports >> cell.dest) & 1)) return false;
+            Mark& mark = marks_[cell.key];
+            mark.weak = mark.weak || weak;
+            mark.gone_by = now;
+            return true;
+        });
+    }
+
+    // After preset_n every counter starts from zero
+    void clear_counts() {
+        lost_.clear();
+        delivered_mcast_.clear();
+    }
+
+    const std::unordered_map<uint64_t, Lost>& lost() const { return lost_; }
+    bool delivered(uint64_t key) const { return delivered_mcast_.count(key) != 0; }
+    const std::vector<std::pair<uint64_t, uint64_t>>& windows(int p) const { return windows_[p]; }
+    uint64_t fall(int p) const { return windows_[p].empty() ? kNever : windows_[p].back().first; }
+    uint64_t rise(int p) const { return windows_[p].empty() ? kNever : windows_[p].back().second; }
+    uint64_t late_deliveries = 0;
+
+private:
+    struct Mark {
+        bool weak = false;
+        uint64_t gone_by = 0;
+    };
+
+    void watch() {
+        const uint64_t now = env_.up_mask();
+        const uint64_t fell = last_up_ & ~now;
+        const uint64_t rose = ~last_up_ & now;
+        last_up_ = now;
+        uint64_t open = 0;
+        for (int p = 0; p < env_.ports; ++p) {
+            auto& list = windows_[p];
+            if ((fell >> p) & 1) list.push_back({env_.cycle, kNever});
+            if (((rose >> p) & 1) && !list.empty()) list.back().second = env_.cycle;
+            if (!list.empty() && list.back().second == kNever) open |= 1ull << p;
+        }
+        // Cells whose first beat came before the fall may still be arriving
+        const uint64_t due = fell | rose | ((env_.cycle % 16) == 0 ? open : 0);
+        if (due) loosen(due, false);
+    }
+
+    void note_lost(const Expected& cell) {
+        auto found = lost_.find(cell.key);
+        if (found == lost_.end()) {
+            Lost entry;
+            entry.src = cell.src;
+            entry.cls = cell.cls;
+            entry.mcast = cell.mcast;
+            entry.lossy = cell.lossy;
+            entry.down_copies = cell.flushed;
+            entry.arrival = cell.arrival;
+            auto mark = marks_.find(cell.key);
+            entry.weak = mark != marks_.end() && mark->second.weak;
+            if (mark != marks_.end()) env_.admission.on_discarded(cell.key, mark->second.gone_by);
+            found = lost_.emplace(cell.key, entry).first;
+        }
+        ++found->second.copies;
+        found->second.places |= (1ull << cell.src) | (1ull << cell.dest);
+        found->second.dests |= 1ull << cell.dest;
+    }
+
+    // A cell for an output that was in its queues when the output went down
+    // is flushed there, so it must never leave after the port comes back
+    void note_delivered(const Expected& cell, uint64_t first) {
+        if (cell.mcast) delivered_mcast_.insert(cell.key);
+        if (!cell.loose) return;
+        for (const auto& window : windows_[cell.dest]) {
+            if (cell.arrival >= window.first + kFlushMargin || window.second == kNever || first < window.second) continue;
+            ++late_deliveries;
+            std::ostringstream msg;
+            msg << "output " << cell.dest << " cycle " << first << ": cell input " << cell.src << " seq "
+                << (cell.key & 0xffffffffu) << " arrived at cycle " << cell.arrival
+                << ", before port_up of the output fell at " << window.first << ", and left after it rose at "
+                << window.second << " (it should have been flushed)";
+            env_.error(msg.str());
+            return;
+        }
+    }
+
+    Env& env_;
+    uint64_t last_up_ = 0;
+    std::vector<std::vector<std::pair<uint64_t, uint64_t>>> windows_;  // fall and rise of port_up
+    std::unordered_map<uint64_t, Mark> marks_;
+    std::unordered_map<uint64_t, Lost> lost_;
+    std::unordered_set<uint64_t> delivered_mcast_;
+};
+
+// Single-bit errors written into the input-buffer data banks and link RAM
+class BitFlipper {
+public:
+    explicit BitFlipper(Env& env) : env_(env), data_flips(env.ports, 0), link_flips(env.ports, 0) {
+        for (int p = 0; p < env.ports; ++p) {
+            const std::string base = "g_port[" + std::to_string(p) + "].u_ingress_buffer.";
+            std::vector<const RamInstance*> row;
+            for (int b = 0; b < kDataBanks; ++b) row.push_back(one(base + "g_bank[" + std::to_string(b) + "].u_bank"));
+            row.push_back(one(base + "u_queue.u_link"));
+            rams_.push_back(row);
+        }
+    }
+
+    // Every word of one RAM, always at the bit chosen for that RAM, so the
+    // cells stored there now are read with a corrected error and no word
+    // ever holds two. A word flipped again returns to its written value.
+    void flip_random() {
+        const int p = env_.rng.range(0, env_.ports - 1);
+        const int which = env_.rng.range(0, kDataBanks);
+        const RamInstance& ram = *rams_[p][which];
+        auto bit = bits_.find(ram.path);
+        if (bit == bits_.end()) bit = bits_.emplace(ram.path, env_.rng.range(0, ram.width - 1)).first;
+        for (int address = 0; address < ram.depth; ++address)
+            if (!flip_bit(ram, address, bit->second)) throw TestFailure("bit flip outside RAM " + ram.path);
+        if (which == kDataBanks)
+            ++link_flips[p];
+        else
+            ++data_flips[p];
+    }
+
+    void clear_counts() {
+        std::fill(data_flips.begin(), data_flips.end(), 0);
+        std::fill(link_flips.begin(), link_flips.end(), 0);
+    }
+
+    uint64_t bound(int p) const { return kReadsPerFlip * (data_flips[p] + link_flips[p]); }
+    uint64_t total() const {
+        uint64_t n = 0;
+        for (int p = 0; p < env_.ports; ++p) n += data_flips[p] + link_flips[p];
+        return n;
+    }
+
+    std::vector<uint64_t> data_flips;
+    std::vector<uint64_t> link_flips;
+
+private:
+    const RamInstance* one(const std::string& fragment) {
+        const auto found = find_rams({fragment});
+        if (found.size() != 1)
+            throw TestFailure(std::to_string(found.size()) + " RAM models match '" + fragment + "', one expected");
+        return found.front();
+    }
+
+    Env& env_;
+    std::vector<std::vector<const RamInstance*>> rams_;
+    std::map<std::string, int> bits_;
+};
+
+struct Tally {
+    uint64_t disables = 0;
+    uint64_t several = 0;
+    uint64_t reenabled_early = 0;
+    uint64_t withheld = 0;
+    uint64_t reset_in_sequence = 0;
+    uint64_t sched_writes = 0;
+    uint64_t core_resets = 0;
+    uint64_t register_resets = 0;
+    uint64_t stretches = 0;
+};
+
+struct Plan {
+    bool sched = false;
+    bool ecc = false;
+    bool resets = false;
+    bool disables = true;
+    bool backpressure = false;
+    uint64_t flips_per_event = 1;
+};
+
+class StressRun {
+public:
+    StressRun(Env& env, const TestArgs& args)
+        : env_(env), args_(args), ledger_(env), all_(ports_except(env, 0)) {}
+
+    void run();
+
+private:
+    void configure();
+    void start_traffic();
+    void event();
+    void disable_event();
+    void sched_event();
+    void reset_event(bool core);
+    void rotate_backpressure();
+    void enable_and_check(const std::vector<int>& ports);
+    void wait_disabled(int p);
+    void resume_after_reset();
+    void check_accounting();
+    void check_interrupts_and_logs();
+
+    Env& env_;
+    const TestArgs& args_;
+    Plan plan_;
+    LossLedger ledger_;
+    std::unique_ptr<BitFlipper> flipper_;
+    Tally tally_;
+    std::vector<int> all_;
+    std::vector<int> hot_;  // outputs whose downstream withholds credits
+    double hot_share_ = 0.0;
+    SwitchConfig saved_{kPorts};
+    bool reset_next_core_ = false;
+};
+
+void StressRun::configure() {
+    SwitchConfig& config = env_.config;
+    for (int c = 0; c < kNumClasses; ++c) {
+        ClassConfig& cc = config.classes[c];
+        cc.lossless = (c % 2) == 0;
+        cc.ll_credits = 96;
+        cc.level = c % 3;
+        cc.quantum = static_cast<uint32_t>(1 + c % 4);
+        // Few downstream credits, so that a withheld downstream soon holds the output at zero
+        cc.tx_credits = 6 + 2 * c;
+        if (!cc.lossless) cc.alpha_exp = -2;
+    }
+    config.classes[6].strict = true;
+    config.classes[7].strict = true;
+    config.port_up_min = 80;
+    config.irq_enable = kIrqAll;
+    for (auto& port : config.ports) port.rate_inc = reg::kRate200;
+    set_links(env_, 0.05, 0.02, 8);
+    saved_ = config;
+}
+
+// Unicast goes to the withheld outputs with the hot share, and uniformly otherwise
+void StressRun::start_traffic() {
+    TrafficSpec spec;
+    spec.load = args_.real("load", 0.5);
+    spec.ports = all_;
+    spec.class_weight.fill(1.0);
+    spec.mcast_fraction = args_.real("mcast", 0.2);
+    spec.fanout_min = 2;
+    spec.fanout_max = 0;
+    spec.start = env_.cycle;
+    std::vector<double> slots;
+    for (int p : all_) slots.push_back(env_.slot(p));
+    Env* e = &env_;
+    env_.traffic.reset(new Traffic(spec, slots, env_.rng.next(),
+                                   [this, e](int src, int dest, bool mcast, uint32_t fanout, int cls, uint64_t) {
+                                       if (mcast) {
+                                           e->make_mcast(src, fanout, cls);
+                                           return;
+                                       }
+                                       if (!hot_.empty() && e->rng.chance(hot_share_))
+                                           dest = hot_[e->rng.below(static_cast<uint32_t>(hot_.size()))];
+                                       e->make_cell(src, dest, cls);
+                                   }));
+}
+
+void StressRun::wait_disabled(int p) {
+    uint32_t status = 0;
+    const uint64_t limit = env_.cycle + 3 * static_cast<uint64_t>(reg::kIbCells) + 2000;
+    while (env_.cycle < limit) {
+        status = env_.read(reg::port_base(p) + reg::kPortStatus);
+        if (status & kStatusDisabled) break;
+        env_.run(16);
+    }
+    if (status != kStatusDisabled) {
+        std::ostringstream msg;
+        msg << "port " << p << ": PORT_STATUS reads 0x" << std::hex << status
+            << " after the disable sequence had time to end, 0x4 expected";
+        env_.error(msg.str());
+    }
+}
+
+void StressRun::enable_and_check(const std::vector<int>& ports) {
+    for (int p : ports) env_.down[p].withhold = false;
+    if (args_.number("verbose", 0)) {
+        for (int p = 0; p < env_.ports; ++p)
+            for (int c = 0; c < kNumClasses; ++c) {
+                const uint64_t n = env_.read_counter(reg::class_counter(p, c, reg::kFlushDrops));
+                if (n) std::printf("DEBUG cycle %llu FLUSH_DROPS port %d class %d: %llu\n",
+                                   static_cast<unsigned long long>(env_.cycle), p, c, static_cast<unsigned long long>(n));
+            }
+    }
+    env_.enable_ports(ports);
+    for (int p : ports) {
+        const uint64_t fall = ledger_.fall(p);
+        const uint64_t rise = ledger_.rise(p);
+        if (fall == kNever || rise == kNever) continue;
+        if (rise - fall < static_cast<uint64_t>(env_.config.port_up_min)) {
+            std::ostringstream msg;
+            msg << "port " << p << ": port_up low for " << rise - fall << " cycles, PORT_UP_MIN is "
+                << env_.config.port_up_min;
+            env_.error(msg.str());
+        }
+    }
+}
+
+// One port, several ports, a port enabled again during its own sequence, or
+// a port whose downstream has held its credits at zero
+void StressRun::disable_event() {
+    std::vector<int> candidates;
+    for (int p : all_)
+        if (env_.config.ports[p].enable) candidates.push_back(p);
+    shuffle(candidates, env_.rng);
+    const int kind = env_.rng.range(0, 3);
+    const int count = kind == 1 ? env_.rng.range(2, std::min(4, env_.ports / 2)) : 1;
+    std::vector<int> chosen(candidates.begin(), candidates.begin() + std::min<size_t>(count, candidates.size()));
+    if (chosen.empty()) return;
+
+    if (kind == 3) {
+        for (int p : chosen) env_.down[p].withhold = true;
+        env_.run(static_cast<uint64_t>(env_.rng.range(800, 2000)));
+        ++tally_.withheld;
+    }
+    for (int p : chosen) {
+        env_.config.ports[p].enable = false;
+        env_.write(reg::port_base(p) + reg::kPortCtrl, 0);
+    }
+    ++tally_.disables;
+    if (count > 1) ++tally_.several;
+
+    if (kind == 2) {
+        // Enabling during the sequence must not shorten it
+        env_.run(static_cast<uint64_t>(env_.rng.range(0, 40)));
+        ++tally_.reenabled_early;
+        enable_and_check(chosen);
+        return;
+    }
+    if (plan_.resets && env_.rng.chance(0.25)) {
+        // A core reset in the middle of the sequence ends it at once
+        env_.run(static_cast<uint64_t>(env_.rng.range(0, 60)));
+        ++tally_.reset_in_sequence;
+        reset_event(true);
+    }
+    for (int p : chosen) wait_disabled(p);
+    env_.run(static_cast<uint64_t>(env_.rng.range(0, 400)));
+    enable_and_check(chosen);
+}
+
+void StressRun::sched_event() {
+    SwitchConfig& config = env_.config;
+    config.starter_qps = env_.rng.chance(0.5);
+    config.iter_budget = env_.rng.range(0, 7);
+    config.mcast_weight = env_.rng.range(0, 4);
+    env_.write(reg::kSchedCtrl, (config.starter_qps ? 1u : 0u) | (static_cast<uint32_t>(config.iter_budget) << 4) |
+                                    (static_cast<uint32_t>(config.mcast_weight) << 8));
+    ++tally_.sched_writes;
+}
+
+void StressRun::rotate_backpressure() {
+    for (int p : hot_) env_.down[p].withhold = false;
+    hot_.clear();
+    std::vector<int> order = all_;
+    shuffle(order, env_.rng);
+    hot_.assign(order.begin(), order.begin() + env_.ports / 2);
+    for (int p : hot_) env_.down[p].withhold = true;
+    ++tally_.stretches;
+}
+
+void StressRun::resume_after_reset() {
+    for (auto& u : env_.up) u.paused = false;
+}
+
+// Senders pause first so that no cell straddles the reset edge, as in the reset tests
+void StressRun::reset_event(bool core) {
+    for (auto& u : env_.up) u.paused = true;
+    env_.run(40);
+    if (core) {
+        ++tally_.core_resets;
+        env_.rst_n = false;
+        env_.run_until([&] { return env_.core_in_reset(); }, 4);
+        ledger_.loosen(~0ull, true);
+        env_.run(static_cast<uint64_t>(env_.rng.range(20, 80)));
+        env_.rst_n = true;
+        env_.run(2);
+        // An APB access in the first cycle after the reset ends
+        env_.apb.idle_chance = 0.0;
+        env_.require(env_.read(reg::kPortUpMin) == static_cast<uint32_t>(env_.config.port_up_min),
+                     "PORT_UP_MIN lost its value over rst_n");
+        env_.apb.idle_chance = 0.3;
+        std::vector<int> enabled;
+        for (int p : all_)
+            if (env_.config.ports[p].enable) enabled.push_back(p);
+        env_.enable_ports(enabled);
+        resume_after_reset();
+        return;
+    }
+
+    ++tally_.register_resets;
+    env_.preset_n = false;
+    env_.run_until([&] { return env_.register_reset(); }, 4);
+    ledger_.loosen(~0ull, true);
+    env_.apb.idle_chance = 0.0;
+    env_.apb.start(reg::kPortUpMin, false, 0);
+    env_.run(static_cast<uint64_t>(env_.rng.range(30, 60)));
+    env_.require(env_.apb.busy(), "APB transfer completed while preset_n was asserted");
+    env_.preset_n = true;
+    env_.run(2);
+    env_.model.register_reset();
+    env_.scoreboard.reset_counts();
+    ledger_.clear_counts();
+    if (flipper_) flipper_->clear_counts();
+    if (!env_.run_until([&] { return !env_.apb.busy(); }, 200))
+        throw TestFailure("APB transfer pending over preset_n never completed");
+    env_.require(env_.apb.rdata() == 64 && !env_.apb.error(), "pending read after preset_n did not return the reset value");
+    // A write in the first cycle after the pending read, then the whole configuration again
+    const SwitchConfig live = env_.config;
+    env_.config = saved_;
+    env_.config.starter_qps = live.starter_qps;
+    env_.config.iter_budget = live.iter_budget;
+    env_.config.mcast_weight = live.mcast_weight;
+    for (auto& port : env_.config.ports) port.enable = false;
+    env_.apply_config();
+    env_.apb.idle_chance = 0.3;
+    for (int p : all_) wait_disabled(p);
+    enable_and_check(all_);
+    resume_after_reset();
+}
+
+void StressRun::event() {
+    std::vector<int> kinds;
+    if (plan_.disables) kinds.insert(kinds.end(), {0, 0, 0});
+    if (plan_.sched) kinds.insert(kinds.end(), {1, 1});
+    if (plan_.ecc) kinds.insert(kinds.end(), {2, 2});
+    if (plan_.resets) kinds.push_back(3);
+    if (plan_.backpressure) kinds.insert(kinds.end(), {4, 4});
+    if (kinds.empty()) return;
+    switch (kinds[env_.rng.below(static_cast<uint32_t>(kinds.size()))]) {
+        case 0: disable_event(); break;
+        case 1: sched_event(); break;
+        case 2:
+            for (uint64_t k = 0; k < plan_.flips_per_event; ++k) flipper_->flip_random();
+            break;
+        case 3:
+            reset_event(reset_next_core_);
+            reset_next_core_ = !reset_next_core_;
+            break;
+        case 4: rotate_backpressure(); break;
+    }
+}
+
+void StressRun::run() {
+    const uint64_t cycles = args_.number("cycles", 20000);
+    plan_.sched = args_.number("sched", 0) != 0;
+    plan_.ecc = args_.number("ecc", 0) != 0;
+    plan_.resets = args_.number("resets", 0) != 0;
+    plan_.disables = args_.number("disables", 1) != 0;
+    plan_.backpressure = args_.number("backpressure", 0) != 0;
+    plan_.flips_per_event = args_.number("flips", 1);
+    hot_share_ = plan_.backpressure ? args_.real("hot", 0.5) : 0.0;
+    const uint64_t gap_min = args_.number("gap_min", 200);
+    const uint64_t gap_max = args_.number("gap_max", 800);
+    env_.watchdog = 4 * cycles + 2'000'000;
+
+    configure();
+    bring_up(env_, all_);
+    if (plan_.ecc) flipper_.reset(new BitFlipper(env_));
+    ledger_.attach();
+    start_traffic();
+    if (plan_.backpressure) rotate_backpressure();
+
+    const uint64_t end = env_.cycle + cycles;
+    while (env_.cycle < end) {
+        env_.run(static_cast<uint64_t>(env_.rng.range(static_cast<int>(gap_min), static_cast<int>(gap_max))));
+        event();
+    }
+
+    // Stop the traffic, release every output and bring every port up for the drain
+    env_.traffic.reset();
+    for (int p : hot_) env_.down[p].withhold = false;
+    hot_.clear();
+    std::vector<int> down;
+    for (int p : all_)
+        if (!env_.config.ports[p].enable) down.push_back(p);
+    if (!down.empty()) enable_and_check(down);
+    env_.drain(400000);
+    env_.finish_scoreboard();
+    check_accounting();
+    check_interrupts_and_logs();
+    env_.check_credits_restored();
+    report_cells(env_);
+    std::printf("INFO stress: %llu disables (%llu of several ports, %llu enabled again during the sequence, %llu behind "
+                "withheld credits, %llu cut by rst_n), %llu SCHED_CTRL writes, %llu rst_n, %llu preset_n, %llu "
+                "back-pressure stretches, %llu multicast cells, %llu loose cells lost and %llu delivered\n",
+                static_cast<unsigned long long>(tally_.disables), static_cast<unsigned long long>(tally_.several),
+                static_cast<unsigned long long>(tally_.reenabled_early),
+                static_cast<unsigned long long>(tally_.withheld),
+                static_cast<unsigned long long>(tally_.reset_in_sequence),
+                static_cast<unsigned long long>(tally_.sched_writes),
+                static_cast<unsigned long long>(tally_.core_resets),
+                static_cast<unsigned long long>(tally_.register_resets),
+                static_cast<unsigned long long>(tally_.stretches),
+                static_cast<unsigned long long>(env_.scoreboard.mcast_cells),
+                static_cast<unsigned long long>(env_.scoreboard.loose_lost),
+                static_cast<unsigned long long>(env_.scoreboard.loose_delivered));
+    env_.require(env_.scoreboard.mcast_delivered > 0, "no multicast copy was delivered");
+    if (plan_.disables) env_.require(tally_.disables > 0, "no port was disabled");
+}
+
+// Every counter against the model. A cell lost in a disable or a reset adds
+// one to CONGESTION_DROPS or FLUSH_DROPS at one of the places the ledger
+// names (a multicast cell one to all of its lost copies), and nothing when a
+// reset may have emptied it, so those counters are checked against bounds per
+// port and against the sum of each class.
+void StressRun::check_accounting() {
+    const int ports = env_.ports;
+    std::vector<std::array<uint64_t, kNumClasses>> lossy_lost(ports), ambiguous(ports);
+    for (auto& row : lossy_lost) row.fill(0);
+    for (auto& row : ambiguous) row.fill(0);
+    std::array<uint64_t, kNumClasses> sum_low{}, sum_high{};
+    for (const auto& item : ledger_.lost()) {
+        const LossLedger::Lost& cell = item.second;
+        const uint64_t most = cell.mcast ? cell.copies + (ledger_.delivered(item.first) ? 0 : cell.down_copies) : 1;
+        if (!cell.weak) ++sum_low[cell.cls];
+        sum_high[cell.cls] += most;
+        if (cell.lossy) ++lossy_lost[cell.src][cell.cls];
+        for (int p = 0; p < ports; ++p)
+            if ((cell.places >> p) & 1) ambiguous[p][cell.cls] += most;
+    }
+
+    struct Range {
+        uint32_t addr;
+        uint64_t low;
+        uint64_t high;
+        std::string name;
+    };
+    std::vector<Range> ranges;
+    const auto& sb = env_.scoreboard;
+    const auto& model = env_.model;
+    for (int p = 0; p < ports; ++p) {
+        for (int k = 0; k < 8; ++k) {
+            uint64_t want = model.predicted.per_port[p][k];
+            uint64_t high = want;
+            if (k == reg::kEccCorrected && flipper_) high = want + flipper_->bound(p);
+            ranges.push_back({reg::port_counter(p, k), want, high, "port " + std::to_string(p) + " counter " + std::to_string(k)});
+        }
+        for (int c = 0; c < kNumClasses; ++c) {
+            for (int k = 0; k < 8; ++k) {
+                uint64_t low = model.predicted.per_class[p][c][k];
+                uint64_t high = low;
+                switch (k) {
+                    case reg::kRxCells:
+                        high = model.passed[p][c] - sb.missing[p][c];
+                        low = high - std::min(high, model.reset_edge[p][c] + lossy_lost[p][c]);
+                        break;
+                    case reg::kTxCells:
+                        low = sb.delivered[p][c];
+                        high = low + env_.down[p].cut_cells();
+                        break;
+                    case reg::kCongestionDrops:
+                        low = sb.missing[p][c];
+                        high = low + lossy_lost[p][c];
+                        break;
+                    case reg::kFlushDrops:
+                        low += sb.flushed[p][c];
+                        high = low + model.flush_slack[p][c] + ambiguous[p][c];
+                        break;
+                    default: break;
+                }
+                std::ostringstream name;
+                name << "port " << p << " class " << c << " counter " << k;
+                ranges.push_back({reg::class_counter(p, c, k), low, high, name.str()});
+            }
+        }
+    }
+
+    // Read everything once, and again after a long wait if anything is out of range
+    auto read_all = [&](std::vector<uint64_t>& seen) {
+        seen.clear();
+        for (const auto& r : ranges) seen.push_back(env_.read_counter(r.addr));
+    };
+    auto class_sums_ok = [&](const std::vector<uint64_t>& seen, std::vector<std::string>* errors) {
+        bool ok = true;
+        for (int c = 0; c < kNumClasses; ++c) {
+            uint64_t total = 0;
+            uint64_t certain = 0;
+            uint64_t slack = 0;
+            for (int p = 0; p < ports; ++p) {
+                const size_t base = static_cast<size_t>(p) * 72 + 8 + static_cast<size_t>(c) * 8;
+                // A cell cut by the fall of port_up was sent and counted in TX_CELLS, and its receiver discarded it
+                const uint64_t sent = seen[base + reg::kTxCells];
+                const uint64_t cut = sent > sb.delivered[p][c] ? sent - sb.delivered[p][c] : 0;
+                total += seen[base + reg::kFlushDrops] + seen[base + reg::kCongestionDrops] + cut;
+                certain += model.predicted.per_class[p][c][reg::kFlushDrops] + sb.flushed[p][c] + sb.missing[p][c];
+                slack += model.flush_slack[p][c];
+            }
+            const uint64_t low = certain + sum_low[c];
+            const uint64_t high = certain + sum_high[c] + slack;
+            if (total >= low && total <= high) continue;
+            ok = false;
+            if (errors) {
+                std::ostringstream msg;
+                msg << "class " << c << ": FLUSH_DROPS, CONGESTION_DROPS and cells cut at the receivers add up to " << total
+                    << ", expected " << low << " to " << high << " (" << sum_low[c]
+                    << " cells lost in disables)";
+                errors->push_back(msg.str());
+            }
+        }
+        return ok;
+    };
+    auto all_ok = [&](const std::vector<uint64_t>& seen) {
+        for (size_t i = 0; i < ranges.size(); ++i)
+            if (seen[i] < ranges[i].low || seen[i] > ranges[i].high) return false;
+        return class_sums_ok(seen, nullptr);
+    };
+
+    env_.run(200);
+    std::vector<uint64_t> seen;
+    read_all(seen);
+    if (all_ok(seen)) return;
+    env_.settle_counters();
+    read_all(seen);
+    for (size_t i = 0; i < ranges.size(); ++i) {
+        if (seen[i] >= ranges[i].low && seen[i] <= ranges[i].high) continue;
+        std::ostringstream msg;
+        msg << ranges[i].name << ": expected " << ranges[i].low;
+        if (ranges[i].high != ranges[i].low) msg << " to " << ranges[i].high;
+        msg << ", read " << seen[i];
+        env_.error(msg.str());
+    }
+    std::vector<std::string> errors;
+    class_sums_ok(seen, &errors);
+    for (const auto& e : errors) env_.error(e);
+    if (errors.empty() || !args_.number("verbose", 0)) return;
+    for (int c = 0; c < kNumClasses; ++c) {
+        for (int p = 0; p < ports; ++p) {
+            const size_t base = static_cast<size_t>(p) * 72 + 8 + static_cast<size_t>(c) * 8;
+            std::printf("DEBUG class %d port %d: TX_CELLS %llu (delivered %llu), FLUSH_DROPS %llu (certain %llu), "
+                        "CONGESTION_DROPS %llu (certain %llu)\n", c, p,
+                        static_cast<unsigned long long>(seen[base + reg::kTxCells]),
+                        static_cast<unsigned long long>(sb.delivered[p][c]),
+                        static_cast<unsigned long long>(seen[base + reg::kFlushDrops]),
+                        static_cast<unsigned long long>(sb.flushed[p][c]),
+                        static_cast<unsigned long long>(seen[base + reg::kCongestionDrops]),
+                        static_cast<unsigned long long>(sb.missing[p][c]));
+        }
+        for (const auto& item : ledger_.lost()) {
+            const LossLedger::Lost& cell = item.second;
+            if (cell.cls != c) continue;
+            std::printf("DEBUG class %d lost: input %d seq %llu %s to 0x%llx, %d copies lost, %d down at arrival%s, "
+                        "arrived %llu%s\n",
+                        c, cell.src, static_cast<unsigned long long>(item.first & 0xffffffffu),
+                        cell.mcast ? "multicast" : "unicast", static_cast<unsigned long long>(cell.dests), cell.copies,
+                        cell.down_copies, ledger_.delivered(item.first) ? " (a copy was delivered)" : "",
+                        static_cast<unsigned long long>(cell.arrival), cell.weak ? ", weak" : "");
+        }
+    }
+    for (int p = 0; p < ports; ++p)
+        for (const auto& window : ledger_.windows(p))
+            std::printf("DEBUG port %d: port_up fell at %llu, rose at %llu\n", p,
+                        static_cast<unsigned long long>(window.first), static_cast<unsigned long long>(window.second));
+}
+
+// Only corrected errors are injected, and no other interrupt cause may fire
+void StressRun::check_interrupts_and_logs() {
+    uint64_t corrected = 0;
+    for (int p = 0; p < env_.ports; ++p) corrected += env_.read_counter(reg::port_counter(p, reg::kEccCorrected));
+    const uint32_t status = env_.read(reg::kIrqStatus);
+    const uint32_t want = corrected > 0 ? kIrqEccCorrected : 0;
+    if (status != want) {
+        std::ostringstream msg;
+        msg << "IRQ_STATUS reads 0x" << std::hex << status << ", expected 0x" << want;
+        env_.error(msg.str());
+    }
+    env_.require(env_.irq() == ((status & env_.config.irq_enable) != 0), "irq does not follow IRQ_STATUS and IRQ_ENABLE");
+    env_.require((status & kIrqEccUncorrectable) == 0, "ECC_UNCORRECTABLE raised with single-bit errors only");
+
+    bool any_valid = false;
+    for (int n = 0; n < kLogs; ++n) {
+        const uint32_t log = env_.read(log_status(n));
+        const bool valid = log & 1;
+        const int port = static_cast<int>((log >> 8) & 0x1F);
+        any_valid = any_valid || valid;
+        const bool allowed = (n == 0 && flipper_ && port < env_.ports && flipper_->data_flips[port] > 0) ||
+                             (n == 2 && flipper_ && port < env_.ports && flipper_->link_flips[port] > 0);
+        if (valid && !allowed) {
+            std::ostringstream msg;
+            msg << "error log " << n << " holds an error of port " << port << " (status 0x" << std::hex << log
+                << "), and no such error was injected";
+            env_.error(msg.str());
+        }
+        if (!valid && log != 0) {
+            std::ostringstream msg;
+            msg << "error log " << n << " status 0x" << std::hex << log << " has fields set without VALID";
+            env_.error(msg.str());
+        }
+    }
+    env_.require(any_valid == (corrected > 0), "an error log is valid exactly when ECC_CORRECTED counted a read");
+    if (flipper_) {
+        std::printf("INFO stress: %llu RAMs given a single-bit error in every word since the last preset_n, %llu corrected reads\n",
+                    static_cast<unsigned long long>(flipper_->total()), static_cast<unsigned long long>(corrected));
+        env_.require(corrected > 0, "no injected error was ever read, so the test did not exercise correction");
+    }
+}
+
+}  // namespace
+
+// A multicast cell held at its input by a zero OQ_LIMIT when its input, and
+// with +self=1 also one output of its fanout, is disabled: the input discards
+// it, and it must count exactly once in FLUSH_DROPS over all ports
+void test_stress_mcast_flush(Env& env, const TestArgs& args) {
+    const int input = static_cast<int>(args.number("input", 2));
+    const bool self = args.number("self", 1) != 0;
+    const int cells = static_cast<int>(args.number("cells", 1));
+    const bool partial = args.number("partial", 0) != 0;
+    constexpr int kHeld = 4;
+    constexpr int kFill = 6;
+    SwitchConfig& config = env.config;
+    config.classes[kHeld].lossless = true;
+    if (partial) {
+        config.classes[kHeld].tx_credits = 1;
+        config.classes[kHeld].oq_limit = 4;
+    }
+    config.port_up_min = 80;
+    for (auto& port : config.ports) port.rate_inc = reg::kRate200;
+    set_links(env, 0.0, 0.0, 0);
+    const std::vector<int> all = ports_except(env, 0);
+    bring_up(env, all);
+    if (!partial) set_oq_limit(env, kHeld, 0);
+
+    const int other = (input + 1) % env.ports;
+    uint32_t fanout = (1u << other) | (self ? 1u << input : 0u) | (1u << ((input + 3) % env.ports));
+    int expected = cells;
+    if (partial) {
+        // Output `input` is held full by unicast cells from another input, so
+        // only the copy for `other` leaves and the cell waits at the head
+        const int feeder = (input + 5) % env.ports;
+        set_oq_limit(env, kHeld, 256);
+        env.down[input].withhold = true;
+        for (int k = 0; k < kFill; ++k) env.make_cell(feeder, input, kHeld);
+        env.run(300);
+        fanout = (1u << other) | (1u << input);
+        expected = cells + kFill - config.classes[kHeld].tx_credits;
+    }
+    for (int k = 0; k < cells; ++k) env.make_mcast(input, fanout, kHeld);
+    env.run(300);
+    env.config.ports[input].enable = false;
+    env.write(reg::port_base(input) + reg::kPortCtrl, 0);
+    uint32_t status = 0;
+    for (int k = 0; k < 200 && !(status & kStatusDisabled); ++k) {
+        env.run(16);
+        status = env.read(reg::port_base(input) + reg::kPortStatus);
+    }
+    env.require(status == kStatusDisabled, "PORT_STATUS did not read DISABLED after the disable");
+    env.settle_counters();
+    uint64_t total = 0;
+    for (int p = 0; p < env.ports; ++p) {
+        const uint64_t n = env.read_counter(reg::class_counter(p, kHeld, reg::kFlushDrops));
+        if (n) std::printf("INFO FLUSH_DROPS of port %d class %d: %llu\n", p, kHeld, static_cast<unsigned long long>(n));
+        total += n;
+    }
+    std::ostringstream msg;
+    msg << cells << " multicast cells for 0x" << std::hex << fanout << " held at input " << std::dec << input
+        << " and discarded by its disable add " << total << " to FLUSH_DROPS, " << expected << " expected";
+    std::printf("INFO %s\n", msg.str().c_str());
+    env.require(total == static_cast<uint64_t>(expected), msg.str());
+    predict_discarded(env, input);
+    env.down[input].withhold = false;
+    set_oq_limit(env, kHeld, 256);
+    env.enable_ports({input});
+    env.drain(50000);
+    env.finish_scoreboard();
+    env.check_credits_restored();
+}
+
+void test_stress(Env& env, const TestArgs& args) {
+    StressRun run(env, args);
+    run.run();
+}
+
+}  // namespace mcq
