@@ -123,4 +123,5 @@ $(eval $(call mcq_top_test,stress_ecc_8p,top8,+seed=stress_ecc_8p +sched=1 +ecc=
 $(eval $(call mcq_top_test,stress_resets_8p,top8,+seed=stress_resets_8p +sched=1 +ecc=1 +resets=1 +cycles=12000))
 $(eval $(call mcq_top_test,stress_backpressure_8p,top8,+seed=stress_backpressure_8p +disables=0 +backpressure=1 +gap_min=2000 +gap_max=5000 +cycles=12000))
 $(eval $(call mcq_top_test,stress_mcast_flush_8p,top8,+seed=stress_mcast_flush_8p +self=1 +cells=2))
-$(eval $(call mcq_top_test,stress_mcast_flush_partial_8p,top8,+seed=stress_mcast_flush_partial_8p +partial=1 +cells=2))
+$(eval $(call mcq_top_test,stress_mcast_flush_outputs_8p,top8,+seed=stress_mcast_flush_outputs_8p +self=1 +outputs=1 +cells=2))
+$(eval $(call mcq_top_test,stress_mcast_flush_partial_8p,top8,+seed=stress_mcast_flush_partial_8p +partial=1 +outputs=1 +cells=2))

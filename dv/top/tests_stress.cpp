@@ -342,7 +342,8 @@ void StressRun::wait_disabled(int p) {
 
 void StressRun::enable_and_check(const std::vector<int>& ports) {
     for (int p : ports) env_.down[p].withhold = false;
-    if (args_.number("verbose", 0)) {
+    // Reading counters here moves every later event, so it is separate from +verbose
+    if (args_.number("trace_flush", 0)) {
         for (int p = 0; p < env_.ports; ++p)
             for (int c = 0; c < kNumClasses; ++c) {
                 const uint64_t n = env_.read_counter(reg::class_counter(p, c, reg::kFlushDrops));
@@ -764,9 +765,14 @@ void StressRun::check_interrupts_and_logs() {
 
 }  // namespace
 
-// A multicast cell held at its input by a zero OQ_LIMIT when its input, and
-// with +self=1 also one output of its fanout, is disabled: the input discards
-// it, and it must count exactly once in FLUSH_DROPS over all ports
+// Multicast cells held at their input by a zero OQ_LIMIT (or, with
+// +partial=1, at the head behind a full output queue after one copy has
+// left) when the input is disabled, with +outputs=1 after the other outputs
+// of the fanout. Each cell adds at least one and at most its lost copies to
+// FLUSH_DROPS over all ports, as the stress tests' ledger assumes. The
+// specification counts a copy lost to an output that goes down once at the
+// input, and a discarded cell once, but does not say which applies when
+// both go down together.
 void test_stress_mcast_flush(Env& env, const TestArgs& args) {
     const int input = static_cast<int>(args.number("input", 2));
     const bool self = args.number("self", 1) != 0;
@@ -803,14 +809,26 @@ void test_stress_mcast_flush(Env& env, const TestArgs& args) {
     }
     for (int k = 0; k < cells; ++k) env.make_mcast(input, fanout, kHeld);
     env.run(300);
-    env.config.ports[input].enable = false;
-    env.write(reg::port_base(input) + reg::kPortCtrl, 0);
-    uint32_t status = 0;
-    for (int k = 0; k < 200 && !(status & kStatusDisabled); ++k) {
-        env.run(16);
-        status = env.read(reg::port_base(input) + reg::kPortStatus);
+
+    // With +outputs=1 the outputs of the fanout go down by the writes just before the input's
+    std::vector<int> gone;
+    if (args.number("outputs", 0))
+        for (int p = 0; p < env.ports; ++p)
+            if (((fanout >> p) & 1) && p != input) gone.push_back(p);
+    gone.push_back(input);
+    for (int p : gone) {
+        env.config.ports[p].enable = false;
+        env.write(reg::port_base(p) + reg::kPortCtrl, 0);
     }
-    env.require(status == kStatusDisabled, "PORT_STATUS did not read DISABLED after the disable");
+    uint32_t status = 0;
+    for (int p : gone) {
+        status = 0;
+        for (int k = 0; k < 200 && !(status & kStatusDisabled); ++k) {
+            env.run(16);
+            status = env.read(reg::port_base(p) + reg::kPortStatus);
+        }
+        env.require(status == kStatusDisabled, "PORT_STATUS did not read DISABLED after the disable");
+    }
     env.settle_counters();
     uint64_t total = 0;
     for (int p = 0; p < env.ports; ++p) {
@@ -819,14 +837,18 @@ void test_stress_mcast_flush(Env& env, const TestArgs& args) {
         total += n;
     }
     std::ostringstream msg;
+    // A held cell loses every copy, the partial head one copy
+    const int copies = __builtin_popcount(fanout);
+    const int most = expected - cells + (partial ? 1 + (cells - 1) * copies : cells * copies);
     msg << cells << " multicast cells for 0x" << std::hex << fanout << " held at input " << std::dec << input
-        << " and discarded by its disable add " << total << " to FLUSH_DROPS, " << expected << " expected";
+        << " and discarded by the disable add " << total << " to FLUSH_DROPS, " << expected << " to " << most
+        << " expected";
     std::printf("INFO %s\n", msg.str().c_str());
-    env.require(total == static_cast<uint64_t>(expected), msg.str());
-    predict_discarded(env, input);
+    env.require(total >= static_cast<uint64_t>(expected) && total <= static_cast<uint64_t>(most), msg.str());
+    for (int p : gone) predict_discarded(env, p);
     env.down[input].withhold = false;
     set_oq_limit(env, kHeld, 256);
-    env.enable_ports({input});
+    env.enable_ports(gone);
     env.drain(50000);
     env.finish_scoreboard();
     env.check_credits_restored();
