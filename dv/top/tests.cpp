@@ -1008,6 +1008,7 @@ void test_mcast_weight(Env& env, const TestArgs& args);
 void test_free_list_lossless(Env& env, const TestArgs& args);
 void test_stress(Env& env, const TestArgs& args);
 void test_stress_mcast_flush(Env& env, const TestArgs& args);
+void test_stress_edge(Env& env, const TestArgs& args);
 
 const TestEntry* find_test(const std::string& test) {
     static const std::vector<TestEntry> table = {
@@ -1051,6 +1052,7 @@ const TestEntry* find_test(const std::string& test) {
         {"free_list_lossless", true, test_free_list_lossless},
         {"stress", true, test_stress},
         {"stress_mcast_flush", true, test_stress_mcast_flush},
+        {"stress_edge", true, test_stress_edge},
     };
     const TestEntry* best = nullptr;
     size_t best_length = 0;

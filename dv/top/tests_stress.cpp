@@ -37,7 +37,7 @@ void shuffle(std::vector<int>& list, Rng& rng) {
     for (size_t i = list.size(); i > 1; --i) std::swap(list[i - 1], list[rng.below(static_cast<uint32_t>(i))]);
 }
 
-// The cells of a disabled input leave the scoreboard as flushed
+// Cells from or to a disabled port leave the scoreboard as flushed
 void predict_discarded(Env& env, int input) {
     env.scoreboard.drop_pending_if([&](const Expected& cell) { return cell.src == input || cell.dest == input; },
                                    "flushed by a port disable");
@@ -168,7 +168,7 @@ private:
 // Single-bit errors written into the input-buffer data banks and link RAM
 class BitFlipper {
 public:
-    explicit BitFlipper(Env& env) : env_(env), data_flips(env.ports, 0), link_flips(env.ports, 0) {
+    explicit BitFlipper(Env& env) : data_flips(env.ports, 0), link_flips(env.ports, 0), env_(env) {
         for (int p = 0; p < env.ports; ++p) {
             const std::string base = "g_port[" + std::to_string(p) + "].u_ingress_buffer.";
             std::vector<const RamInstance*> row;
@@ -849,6 +849,71 @@ void test_stress_mcast_flush(Env& env, const TestArgs& args) {
     env.down[input].withhold = false;
     set_oq_limit(env, kHeld, 256);
     env.enable_ports(gone);
+    env.drain(50000);
+    env.finish_scoreboard();
+    env.check_credits_restored();
+}
+
+// A multicast cell for outputs `near` and `far` whose beats reach input 2
+// around the cycle in which port_up of `near` falls, at every offset from
+// -8 to +8 cycles. Whatever the design decides for the copy to `near`, the
+// cell adds exactly one to FLUSH_DROPS: a copy for a port that was down when
+// the cell arrived, or a copy lost to the disable.
+void test_stress_edge(Env& env, const TestArgs& args) {
+    const int input = 2;
+    const int near = 3;
+    const int far = 5;
+    constexpr int kClass = 4;
+    SwitchConfig& config = env.config;
+    config.classes[kClass].lossless = true;
+    config.port_up_min = 80;
+    set_links(env, 0.0, 0.0, 0);
+    bring_up(env, ports_except(env, 0));
+    env.apb.idle_chance = 0.0;
+
+    auto flush_total = [&] {
+        uint64_t total = 0;
+        for (int p = 0; p < env.ports; ++p) total += env.read_counter(reg::class_counter(p, kClass, reg::kFlushDrops));
+        return total;
+    };
+    const int span = static_cast<int>(args.number("span", 8));
+    for (int offset = -span; offset <= span; ++offset) {
+        const uint64_t before = flush_total();
+        // The write takes a fixed number of cycles, and port_up falls two after it completes
+        const uint64_t start = env.cycle;
+        env.apb.start(reg::port_base(near) + reg::kPortCtrl, true, 0);
+        uint64_t fall = 0;
+        bool sent = false;
+        for (int k = 0; k < 40; ++k) {
+            if (!sent && static_cast<int>(env.cycle - start) >= 8 + offset) {
+                env.make_mcast(input, (1u << near) | (1u << far), kClass);
+                sent = true;
+            }
+            env.step();
+            if (!fall && !((env.up_mask() >> near) & 1)) fall = env.cycle;
+        }
+        env.config.ports[near].enable = false;
+        uint32_t status = 0;
+        for (int k = 0; k < 100 && status != kStatusDisabled; ++k) {
+            env.run(8);
+            status = env.read(reg::port_base(near) + reg::kPortStatus);
+        }
+        env.require(status == kStatusDisabled, "PORT_STATUS did not read DISABLED");
+        env.run(200);
+        env.settle_counters();
+        const uint64_t added = flush_total() - before;
+        std::printf("INFO offset %d: cell sent at cycle %llu, port_up of %d fell at %llu, FLUSH_DROPS grew by %llu\n",
+                    offset, static_cast<unsigned long long>(start + 8 + offset), near,
+                    static_cast<unsigned long long>(fall), static_cast<unsigned long long>(added));
+        if (added != 1) {
+            std::ostringstream msg;
+            msg << "offset " << offset << ": a multicast cell whose copy for output " << near
+                << " met the fall of its port_up added " << added << " to FLUSH_DROPS, 1 expected";
+            env.error(msg.str());
+        }
+        env.scoreboard.drop_pending_if([&](const Expected& cell) { return cell.dest == near; }, "flushed by a port disable");
+        env.enable_ports({near});
+    }
     env.drain(50000);
     env.finish_scoreboard();
     env.check_credits_restored();
