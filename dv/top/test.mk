@@ -126,3 +126,4 @@ $(eval $(call mcq_top_test,stress_mcast_flush_8p,top8,+seed=stress_mcast_flush_8
 $(eval $(call mcq_top_test,stress_mcast_flush_outputs_8p,top8,+seed=stress_mcast_flush_outputs_8p +self=1 +outputs=1 +cells=2))
 $(eval $(call mcq_top_test,stress_mcast_flush_partial_8p,top8,+seed=stress_mcast_flush_partial_8p +partial=1 +outputs=1 +cells=2))
 $(eval $(call mcq_top_test,stress_edge_8p,top8,+seed=stress_edge_8p +span=6))
+$(eval $(call mcq_top_test,stress_all_8p,top8,+seed=stress_all_long_a +sched=1 +ecc=1 +resets=1 +backpressure=1 +cycles=3500))

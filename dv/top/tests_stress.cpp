@@ -276,6 +276,8 @@ private:
     double hot_share_ = 0.0;
     SwitchConfig saved_{kPorts};
     bool reset_next_core_ = false;
+    uint64_t corrected_before_ = 0;  // ECC_CORRECTED read before each preset_n
+    uint64_t flips_before_ = 0;
 };
 
 void StressRun::configure() {
@@ -383,6 +385,7 @@ void StressRun::disable_event() {
         ++tally_.withheld;
     }
     for (int p : chosen) {
+        std::printf("INFO disable of port %d (kind %d) at cycle %llu\n", p, kind, static_cast<unsigned long long>(env_.cycle));
         env_.config.ports[p].enable = false;
         env_.write(reg::port_base(p) + reg::kPortCtrl, 0);
     }
@@ -425,6 +428,8 @@ void StressRun::rotate_backpressure() {
     hot_.assign(order.begin(), order.begin() + env_.ports / 2);
     for (int p : hot_) env_.down[p].withhold = true;
     ++tally_.stretches;
+    std::printf("INFO downstream credits withheld at outputs 0x%llx from cycle %llu\n",
+                static_cast<unsigned long long>(port_mask_of(hot_)), static_cast<unsigned long long>(env_.cycle));
 }
 
 void StressRun::resume_after_reset() {
@@ -437,6 +442,7 @@ void StressRun::reset_event(bool core) {
     env_.run(40);
     if (core) {
         ++tally_.core_resets;
+        std::printf("INFO rst_n asserted at cycle %llu\n", static_cast<unsigned long long>(env_.cycle));
         env_.rst_n = false;
         env_.run_until([&] { return env_.core_in_reset(); }, 4);
         ledger_.loosen(~0ull, true);
@@ -457,6 +463,12 @@ void StressRun::reset_event(bool core) {
     }
 
     ++tally_.register_resets;
+    if (flipper_) {
+        for (int p = 0; p < env_.ports; ++p)
+            corrected_before_ += env_.read_counter(reg::port_counter(p, reg::kEccCorrected));
+        flips_before_ += flipper_->total();
+    }
+    std::printf("INFO preset_n asserted at cycle %llu\n", static_cast<unsigned long long>(env_.cycle));
     env_.preset_n = false;
     env_.run_until([&] { return env_.register_reset(); }, 4);
     ledger_.loosen(~0ull, true);
@@ -757,9 +769,13 @@ void StressRun::check_interrupts_and_logs() {
     }
     env_.require(any_valid == (corrected > 0), "an error log is valid exactly when ECC_CORRECTED counted a read");
     if (flipper_) {
-        std::printf("INFO stress: %llu RAMs given a single-bit error in every word since the last preset_n, %llu corrected reads\n",
-                    static_cast<unsigned long long>(flipper_->total()), static_cast<unsigned long long>(corrected));
-        env_.require(corrected > 0, "no injected error was ever read, so the test did not exercise correction");
+        std::printf("INFO stress: %llu RAMs given a single-bit error in every word, %llu corrected reads (%llu and %llu "
+                    "before the last preset_n)\n",
+                    static_cast<unsigned long long>(flips_before_ + flipper_->total()),
+                    static_cast<unsigned long long>(corrected_before_ + corrected),
+                    static_cast<unsigned long long>(flips_before_), static_cast<unsigned long long>(corrected_before_));
+        env_.require(corrected_before_ + corrected > 0,
+                     "no injected error was ever read, so the test did not exercise correction");
     }
 }
 
