@@ -34,7 +34,9 @@ module mcq_request_agg_syn
     input logic                       issue_valid,
     input logic                       issue_plane,
     input issue_out_t [NUM_PORTS-1:0] issue_by_output,
-    input issue_in_t  [NUM_PORTS-1:0] issue_by_input
+    input issue_in_t  [NUM_PORTS-1:0] issue_by_input,
+
+    input port_mask_t flush
 );
 
   mcq_cfg_if cfg ();
@@ -82,7 +84,8 @@ module mcq_request_agg_syn
       .count   (count),
       .bp      (bp_link),
       .snapshot(snapshot.agg),
-      .issue   (issue.sink)
+      .issue   (issue.sink),
+      .flush   (flush)
   );
 
 endmodule

@@ -17,7 +17,8 @@ interface mcq_snapshot_if;
   // while its matching has matched the pair, or while the pair is in its
   // snapshot and neither i nor j is matched yet in it. A slot is released in
   // the cycle after its issue, the same edge on which the issue lowers the
-  // schedulable counts. hold_firm is the part the matching has matched.
+  // schedulable counts. hold_firm is the part the matching has matched. Both
+  // are zero in a slot that is not valid.
   logic [MAX_INFLIGHT-1:0]                                   hold_valid;
   logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0]     hold;
   logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0]     hold_firm;

@@ -41,8 +41,11 @@ module mcq_request_agg
   class_mask_t [NUM_CLASSES-1:0] next_outranks;
   level_t [NUM_CLASSES-1:0] next_level;
 
-  // Holds of the matchings in flight
+  // Holds of the matchings in flight. The valid bits are read by the bound
+  // checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [MAX_INFLIGHT-1:0] slot_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] slot_hold;
   logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] slot_firm;
   class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] slot_class;
@@ -158,7 +161,6 @@ module mcq_request_agg
         .freeze_class (freeze_class[i]),
         .thaw_dest    (thaw_dest[i]),
         .thaw_class   (thaw_class[i]),
-        .slot_valid   (slot_valid),
         .slot_hold    (row_hold),
         .slot_firm    (row_firm),
         .slot_class   (row_class),

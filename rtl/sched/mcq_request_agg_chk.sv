@@ -140,6 +140,19 @@ module mcq_request_agg_chk
         overflow.tclass
     );
 
+  // Empty slots hold nothing, because the design reads the holds ungated
+  logic [MAX_INFLIGHT-1:0] empty_slot_holds;
+
+  always_comb begin
+    for (int k = 0; k < MAX_INFLIGHT; k++) begin
+      empty_slot_holds[k] = !slot_valid[k] && (slot_hold[k] != '0 || slot_firm[k] != '0);
+    end
+  end
+
+  empty_slot_holds_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) empty_slot_holds == '0)
+  else $error("request_agg: slots %b hold pairs while not valid", empty_slot_holds);
+
   // Snapshot timing. This one must hold in reset too, so it has no disable.
   snap_never_in_reset :
   assert property (@(posedge clk) !rst_n |-> !snap_valid)

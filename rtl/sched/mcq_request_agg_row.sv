@@ -21,7 +21,6 @@ module mcq_request_agg_row
     input port_t       thaw_dest,
     input class_mask_t thaw_class,
 
-    input logic   [MAX_INFLIGHT-1:0]                slot_valid,
     input logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] slot_hold,
     input logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] slot_firm,
     input class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0] slot_class,
@@ -77,9 +76,11 @@ module mcq_request_agg_row
     assign freeze    = (freeze_dest == port_t'(j)) ? freeze_class : '0;
     assign thaw      = (thaw_dest == port_t'(j)) ? thaw_class : '0;
 
+    // The engine clears the holds of an empty slot, so each hold bit reaches
+    // one pair and no slot's valid bit fans out to every pair.
     for (genvar k = 0; k < MAX_INFLIGHT; k++) begin : g_slot
-      assign held[k]       = slot_valid[k] && slot_hold[k][j];
-      assign held_firm[k]  = slot_valid[k] && slot_firm[k][j];
+      assign held[k]       = slot_hold[k][j];
+      assign held_firm[k]  = slot_firm[k][j];
       assign held_class[k] = slot_class[k][j];
     end
 

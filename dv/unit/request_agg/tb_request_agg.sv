@@ -620,13 +620,14 @@ module tb_request_agg;
     logic [$bits(global_cfg_t)-1:0] glb_noise;
     logic [$bits(class_cfg_t)*C-1:0] cls_noise;
 
-    // Holds, with noise wherever the engine's value is a don't-care
+    // Holds, zero in an empty slot as the engine drives them, with noise in
+    // the classes wherever they are a don't-care
     for (int k = 0; k < K; k++) begin
       hold_valid[k] = slot_busy[k];
       for (int i = 0; i < N; i++) begin
         for (int j = 0; j < N; j++) begin
-          hold[k][i][j] = slot_busy[k] ? holds(k, i, j) : 1'($urandom);
-          hold_firm[k][i][j] = slot_busy[k] ? holds_matched(k, i, j) : 1'($urandom);
+          hold[k][i][j] = slot_busy[k] && holds(k, i, j);
+          hold_firm[k][i][j] = slot_busy[k] && holds_matched(k, i, j);
           hold_class[k][i][j] = holds(k, i, j) ? slot_class[k][i][j] : class_t'($urandom);
         end
       end
