@@ -36,6 +36,8 @@ SYNTH_KEEP_mcq_crossbar := mcq_crossbar_mux
 # Kept blocks timed as Liberty models of themselves. The 32-port crossbar has
 # about two million gates, more than OpenSTA reads in the memory we have.
 SYNTH_ABSTRACT_mcq_crossbar := mcq_crossbar_mux
+# Request aggregation repeats one row 32 times, so its rows are timed as models
+SYNTH_ABSTRACT_mcq_request_agg := mcq_request_agg_row
 
 # Inputs that are constant in the switch top and not timed: the port number
 # of a per-port unit is tied off at its instance
