@@ -198,6 +198,7 @@ with its output multiplexer as a timing model (`syn/README.rst`).
 | `mcq_admission` | +836 ps | 3,513 | 364 | 0 |
 | `mcq_ingress_buffer` | +653 ps | 73,677 | 9,096 | 72 |
 | `mcq_mcast_sched` | +242 ps | 33,503 | 4,223 | 0 |
+| `mcq_request_agg` | +527 ps | 65,649 | 4,184 | 0 |
 | `mcq_crossbar` | +1668 ps | 116,532 | 8,586 | 0 |
 | `mcq_output_queue` | +988 ps | 49,005 | 7,238 | 12 |
 | `mcq_egress_sched` | +907 ps | 7,017 | 1,249 | 0 |
@@ -242,15 +243,25 @@ in `dv/top/README.rst`.
   measured again. The queue-proportional figure at N = 32 and λ = 0.9 is not
   measured.
 - Timing at 32 ports is missing for the engine and request aggregation since
-  the live holds and the starter (a 32-port engine run did not finish in 75
-  minutes; request aggregation grew to about 1.17 million cells and its run
-  ran out of memory before a pair now counts holds only for its chosen
-  class, which an 8-port row shows at 16 % fewer cells and +465 ps instead
-  of +912 ps). The crossbar, the multicast scheduler and the input buffer
-  with its flush, quarantine and order logic (about 14,000 flops per input,
-  above the architecture's 8,000) have 8-port figures only, and the output
-  queue and CSR have no 32-port figure with the port-disable flush. Two
-  links between units have logic on both sides (`syn/README.rst`): the
+  the live holds and the starter. The 32-port engine run has not finished
+  in over an hour, and request aggregation has not been run at 32 ports
+  with its rows timed as models (`syn/README.rst`). Request aggregation
+  takes about 1,000 cells per input-output pair (65,649 cells at 8 ports), so
+  about a million at 32 ports. A pair synthesized alone with parts removed
+  shows where they go: about 450 cells for the eight class counts, their
+  snapshot registers and selection, about 210 for the class ranking, about
+  335 for counting the matched holds of each class over eight slots, and
+  about 170 for the clear test. Every class needs its own hold count for the
+  request rule to stay exact, so the unit stays large. The pairs now read
+  the holds without the slot valid bits, which the engine already applies.
+  That removes the worst path of the 8-port unit, a valid bit fanned out to
+  every pair (+349 ps, from a run whose wrapper left the flush input
+  unconnected), for +527 ps, and an 8-port row alone went from +491 ps and
+  8,011 cells to +527 ps and 8,090 cells. The crossbar, the multicast
+  scheduler and the input buffer with its flush, quarantine and order logic
+  (about 14,000 flops per input, above the architecture's 8,000) have 8-port
+  figures only, and the output queue and CSR have no 32-port figure with
+  the port-disable flush. Two links between units have logic on both sides (`syn/README.rst`): the
   multicast scheduler passes the engine's registered request through its
   grant logic (1,170 ps at 8 ports) and the engine takes the claims in the
   same cycle, and the input buffer's free path into admission takes about
