@@ -205,30 +205,26 @@ module mcq_match_engine_chk
   end
 
   // Live masks: a request that was not clear is blocked while a matching one
-  // to seven numbers older holds the pair in flight or has issued it
+  // to seven numbers older holds the pair in flight or has issued it. We OR
+  // whole pair masks rather than scan the pairs one by one, because a scan of
+  // 65,536 steps a cycle at 32 ports is slow to simulate.
   always_comb begin
     for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
-      /*verilator unroll_disable*/
-      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-        /*verilator unroll_disable*/
-        for (int unsigned j = 0; j < NUM_PORTS; j++) begin
-          logic touched;
-          touched = 1'b0;
-          for (int unsigned o = 0; o < MAX_INFLIGHT; o++) begin
-            serial_t age_hold;
-            serial_t age_record;
-            age_hold   = slot_serial[k] - slot_serial[o];
-            age_record = slot_serial[k] - record_serial[o];
-            if (expect_hold_valid[o] && age_hold >= 1 && age_hold < serial_t'(MAX_INFLIGHT) && hold[o][i][j]) begin
-              touched = 1'b1;
-            end
-            if (record_valid[o] && age_record >= 1 && age_record < serial_t'(MAX_INFLIGHT) && record[o][i][j]) begin
-              touched = 1'b1;
-            end
-          end
-          blocked[k][i][j] = expect_hold_valid[k] && shadow_thin[k][i][j] && touched;
+      logic [NUM_PORTS-1:0][NUM_PORTS-1:0] touched;
+      touched = '0;
+      for (int unsigned o = 0; o < MAX_INFLIGHT; o++) begin
+        serial_t age_hold;
+        serial_t age_record;
+        age_hold   = slot_serial[k] - slot_serial[o];
+        age_record = slot_serial[k] - record_serial[o];
+        if (expect_hold_valid[o] && age_hold >= 1 && age_hold < serial_t'(MAX_INFLIGHT)) begin
+          touched = touched | hold[o];
+        end
+        if (record_valid[o] && age_record >= 1 && age_record < serial_t'(MAX_INFLIGHT)) begin
+          touched = touched | record[o];
         end
       end
+      blocked[k] = expect_hold_valid[k] ? shadow_thin[k] & touched : '0;
     end
   end
 
@@ -276,6 +272,7 @@ module mcq_match_engine_chk
   logic issue_claims_kept;
   logic issue_maximal;
   logic issue_pairs_held;
+  port_mask_t output_busy;
 
   always_comb begin
     issue_pairs_requested = 1'b1;
@@ -283,6 +280,9 @@ module mcq_match_engine_chk
     issue_claims_kept     = 1'b1;
     issue_maximal         = 1'b1;
     issue_pairs_held      = 1'b1;
+    for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+      output_busy[j] = by_output[j].valid;
+    end
     /*verilator unroll_disable*/
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       if (by_input[i].valid && !by_input[i].mcast) begin
@@ -328,15 +328,16 @@ module mcq_match_engine_chk
     end
     /*verilator unroll_disable*/
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-      /*verilator unroll_disable*/
-      for (int unsigned j = 0; j < NUM_PORTS; j++) begin
-        if (shadow_open[issue_slot][i][j] && !by_input[i].valid && !by_output[j].valid) begin
-          issue_maximal = 1'b0;
-        end
-        if (hold_firm[issue_slot][i][j] &&
-            (!by_input[i].valid || by_input[i].mcast || by_input[i].dest != port_t'(j))) begin
-          issue_pairs_held = 1'b0;
-        end
+      port_mask_t issued_to;
+      issued_to = '0;
+      if (by_input[i].valid && !by_input[i].mcast) begin
+        issued_to[by_input[i].dest] = 1'b1;
+      end
+      if (!by_input[i].valid && (shadow_open[issue_slot][i] & ~output_busy) != '0) begin
+        issue_maximal = 1'b0;
+      end
+      if ((hold_firm[issue_slot][i] & ~issued_to) != '0) begin
+        issue_pairs_held = 1'b0;
       end
     end
   end
@@ -458,52 +459,53 @@ module mcq_match_engine_chk
   logic early_reply_ok;
   logic late_reply_ok;
 
+  // One pass over the outputs, with the state of each source input kept by
+  // index, stands for a scan of every input against every output
+  port_mask_t has_early;
+  port_mask_t has_late;
+  class_t [NUM_PORTS-1:0] early_first;
+  class_t [NUM_PORTS-1:0] late_first;
+
   always_comb begin
     early_reply_ok = 1'b1;
     late_reply_ok  = 1'b1;
+    has_early      = '0;
+    has_late       = '0;
+    early_first    = '0;
+    late_first     = shadow_busy_class[late_slot];
     /*verilator unroll_disable*/
-    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-      logic   has_early;
-      logic   has_late;
-      class_t early_first;
-      class_t late_first;
-      has_early   = 1'b0;
-      has_late    = 1'b0;
-      early_first = '0;
-      late_first  = shadow_busy_class[late_slot][i];
-      /*verilator unroll_disable*/
-      for (int unsigned j = 0; j < NUM_PORTS; j++) begin
-        if (early_out_claim[j] && early_out_src[j] == port_t'(i)) begin
-          if (has_early && early_out_class[j] != early_first) begin
-            early_reply_ok = 1'b0;
-          end
-          has_early   = 1'b1;
-          early_first = early_out_class[j];
+    for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+      if (early_out_claim[j]) begin
+        if (has_early[early_out_src[j]] && early_out_class[j] != early_first[early_out_src[j]]) begin
+          early_reply_ok = 1'b0;
         end
-        if (late_out_claim[j] && late_out_src[j] == port_t'(i)) begin
-          if ((has_late || shadow_busy[late_slot][i]) && late_out_class[j] != late_first) begin
-            late_reply_ok = 1'b0;
-          end
-          if (!late_in_busy[i]) begin
-            late_reply_ok = 1'b0;
-          end
-          has_late   = 1'b1;
-          late_first = late_out_class[j];
+        has_early[early_out_src[j]]   = 1'b1;
+        early_first[early_out_src[j]] = early_out_class[j];
+      end
+      if (late_out_claim[j]) begin
+        if ((has_late[late_out_src[j]] || shadow_busy[late_slot][late_out_src[j]]) &&
+            late_out_class[j] != late_first[late_out_src[j]]) begin
+          late_reply_ok = 1'b0;
         end
+        if (!late_in_busy[late_out_src[j]]) begin
+          late_reply_ok = 1'b0;
+        end
+        has_late[late_out_src[j]]   = 1'b1;
+        late_first[late_out_src[j]] = late_out_class[j];
       end
-      if (early_in_busy[i] != has_early) begin
-        early_reply_ok = 1'b0;
-      end
-      if (late_in_busy[i] && !has_late && !shadow_busy[late_slot][i]) begin
-        late_reply_ok = 1'b0;
-      end
-      if (late_in_busy[i] && !late_in_free[i] && !shadow_busy[late_slot][i]) begin
+      if (late_out_claim[j] && !late_out_free[j]) begin
         late_reply_ok = 1'b0;
       end
     end
     /*verilator unroll_disable*/
-    for (int unsigned j = 0; j < NUM_PORTS; j++) begin
-      if (late_out_claim[j] && !late_out_free[j]) begin
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      if (early_in_busy[i] != has_early[i]) begin
+        early_reply_ok = 1'b0;
+      end
+      if (late_in_busy[i] && !has_late[i] && !shadow_busy[late_slot][i]) begin
+        late_reply_ok = 1'b0;
+      end
+      if (late_in_busy[i] && !late_in_free[i] && !shadow_busy[late_slot][i]) begin
         late_reply_ok = 1'b0;
       end
     end
