@@ -52,27 +52,33 @@ module mcq_request_agg_chk
   where_t underflow;
   where_t overflow;
 
+  // Each input moves at most two of its counts in a cycle, so only those two
+  // are looked at
   always_comb begin
     underflow = '0;
     overflow  = '0;
     /*verilator unroll_disable*/
     for (int i = 0; i < NUM_PORTS; i++) begin
-      /*verilator unroll_disable*/
-      for (int j = 0; j < NUM_PORTS; j++) begin
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          logic up;
-          logic down;
-          up = inc_valid[i] && inc_voq[i] == voq_index(port_t'(j), class_t'(c));
-          down = issue_valid && issue_by_input[i].valid && !issue_by_input[i].mcast &&
-              issue_by_input[i].dest == port_t'(j) && issue_by_input[i].tclass == class_t'(c);
-          if (down && !up && sched_count[i][j][c] == '0 && !underflow.found) begin
-            underflow = '{1'b1, port_t'(i), port_t'(j), class_t'(c)};
-          end
-          if (up && !down && sched_count[i][j][c] == sched_count_t'(SCHED_COUNT_MAX) &&
-              !overflow.found) begin
-            overflow = '{1'b1, port_t'(i), port_t'(j), class_t'(c)};
-          end
-        end
+      logic   up;
+      logic   down;
+      logic   same;
+      port_t  up_dest;
+      class_t up_class;
+      port_t  down_dest;
+      class_t down_class;
+      up_dest    = inc_voq[i][VOQ_W-1:CLASS_W];
+      up_class   = inc_voq[i][CLASS_W-1:0];
+      down_dest  = issue_by_input[i].dest;
+      down_class = issue_by_input[i].tclass;
+      up         = inc_valid[i];
+      down       = issue_valid && issue_by_input[i].valid && !issue_by_input[i].mcast;
+      same       = up && down && inc_voq[i] == voq_index(down_dest, down_class);
+      if (down && !same && sched_count[i][down_dest][down_class] == '0 && !underflow.found) begin
+        underflow = '{1'b1, port_t'(i), down_dest, down_class};
+      end
+      if (up && !same && sched_count[i][up_dest][up_class] == sched_count_t'(SCHED_COUNT_MAX) &&
+          !overflow.found) begin
+        overflow = '{1'b1, port_t'(i), up_dest, up_class};
       end
     end
   end
@@ -95,14 +101,16 @@ module mcq_request_agg_chk
 
   always_comb begin
     flushed_count = '0;
-    /*verilator unroll_disable*/
-    for (int i = 0; i < NUM_PORTS; i++) begin
+    if (flush_steady != '0) begin
       /*verilator unroll_disable*/
-      for (int j = 0; j < NUM_PORTS; j++) begin
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          if ((flush_steady[i] || flush_steady[j]) && sched_count[i][j][c] != '0 &&
-              !flushed_count.found) begin
-            flushed_count = '{1'b1, port_t'(i), port_t'(j), class_t'(c)};
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        /*verilator unroll_disable*/
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            if ((flush_steady[i] || flush_steady[j]) && sched_count[i][j][c] != '0 &&
+                !flushed_count.found) begin
+              flushed_count = '{1'b1, port_t'(i), port_t'(j), class_t'(c)};
+            end
           end
         end
       end
@@ -207,20 +215,28 @@ module mcq_request_agg_chk
           logic   found;
           logic   best_clear;
           class_t best;
+          int     holders_of [NUM_CLASSES];
+          int     matched_of [NUM_CLASSES];
           found      = 1'b0;
           best_clear = 1'b0;
           best       = '0;
+
+          // Holds by class, counted in one pass over the slots
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            holders_of[c] = 0;
+            matched_of[c] = 0;
+          end
+          for (int k = 0; k < MAX_INFLIGHT; k++) begin
+            if (slot_valid[k]) begin
+              if (slot_hold[k][i][j]) holders_of[slot_class[k][i][j]]++;
+              if (slot_firm[k][i][j]) matched_of[slot_class[k][i][j]]++;
+            end
+          end
           for (int c = 0; c < NUM_CLASSES; c++) begin
             int holders;
             int matched;
-            holders = 0;
-            matched = 0;
-            for (int k = 0; k < MAX_INFLIGHT; k++) begin
-              if (slot_valid[k] && slot_class[k][i][j] == class_t'(c)) begin
-                if (slot_hold[k][i][j]) holders++;
-                if (slot_firm[k][i][j]) matched++;
-              end
-            end
+            holders = holders_of[c];
+            matched = matched_of[c];
             free[i][j][c] <= int'(sched_count[i][j][c]) > matched;
             open[i][j][c] <= open_before[j][c] && up_before[i] && !frozen[i][j][c];
             if (int'(sched_count[i][j][c]) > matched && open_before[j][c] && up_before[i]
@@ -328,28 +344,30 @@ module mcq_request_agg_chk
   always_comb begin
     last_snap_seen = 1'b0;
     for (int k = 0; k < MAX_INFLIGHT; k++) begin
-      port_mask_t row_held;
       port_mask_t column_held;
       logic       fits;
-      row_held    = '0;
       column_held = '0;
-      fits        = slot_valid[k];
+      fits        = slot_valid[k] && last_snap_valid;
       /*verilator unroll_disable*/
       for (int i = 0; i < NUM_PORTS; i++) begin
-        /*verilator unroll_disable*/
-        for (int j = 0; j < NUM_PORTS; j++) begin
-          if (slot_hold[k][i][j]) begin
-            row_held[i]    = 1'b1;
-            column_held[j] = 1'b1;
-            fits = fits && snap_req[i][j] && slot_class[k][i][j] == snap_class[i][j];
-          end
-        end
+        column_held = column_held | slot_hold[k][i];
       end
+
+      // Rows are compared whole, and pair by pair only where a row holds
       /*verilator unroll_disable*/
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        /*verilator unroll_disable*/
-        for (int j = 0; j < NUM_PORTS; j++) begin
-          fits = fits && (!snap_req[i][j] || slot_hold[k][i][j] || row_held[i] || column_held[j]);
+      for (int i = 0; i < NUM_PORTS && fits; i++) begin
+        if (slot_hold[k][i] != '0) begin
+          if ((slot_hold[k][i] & ~snap_req[i]) != '0) begin
+            fits = 1'b0;
+          end
+          /*verilator unroll_disable*/
+          for (int j = 0; j < NUM_PORTS; j++) begin
+            if (slot_hold[k][i][j] && slot_class[k][i][j] != snap_class[i][j]) begin
+              fits = 1'b0;
+            end
+          end
+        end else if ((snap_req[i] & ~column_held) != '0) begin
+          fits = 1'b0;
         end
       end
       last_snap_seen = last_snap_seen || fits;
