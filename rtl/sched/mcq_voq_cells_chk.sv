@@ -22,10 +22,10 @@ module mcq_voq_cells_chk
     voq_t  voq;
   } where_t;
 
-  cells_t [NUM_PORTS-1:0][NUM_VOQ-1:0] cells;
-  logic   [NUM_PORTS-1:0]              take;
-  voq_t   [NUM_PORTS-1:0]              take_voq;
-  where_t                              overdrawn;
+  cells_t                 cells     [NUM_PORTS][NUM_VOQ];
+  logic   [NUM_PORTS-1:0] take;
+  voq_t   [NUM_PORTS-1:0] take_voq;
+  where_t                 overdrawn;
 
   always_comb begin
     overdrawn = '0;
@@ -38,16 +38,23 @@ module mcq_voq_cells_chk
     end
   end
 
-  // Reset per counter, because one reset value of the whole array is above
-  // the simulator's replication limit at 32 ports
+  // Only the counters an input adds to or takes from are written, so the
+  // model does not walk every counter of every input in every cycle. An add
+  // and a take of one VOQ in one cycle cancel.
   always_ff @(posedge clk) begin
+    /*verilator unroll_disable*/
     for (int i = 0; i < NUM_PORTS; i++) begin
-      for (int q = 0; q < NUM_VOQ; q++) begin
-        if (!rst_n) begin
+      if (!rst_n) begin
+        /*verilator unroll_disable*/
+        for (int q = 0; q < NUM_VOQ; q++) begin
           cells[i][q] <= '0;
-        end else begin
-          cells[i][q] <= cells[i][q] + cells_t'(inc_valid[i] && inc_voq[i] == voq_t'(q)) -
-              cells_t'(take[i] && take_voq[i] == voq_t'(q));
+        end
+      end else if (!(inc_valid[i] && take[i] && inc_voq[i] == take_voq[i])) begin
+        if (inc_valid[i]) begin
+          cells[i][inc_voq[i]] <= cells[i][inc_voq[i]] + 1'b1;
+        end
+        if (take[i]) begin
+          cells[i][take_voq[i]] <= cells[i][take_voq[i]] - 1'b1;
         end
       end
     end
