@@ -270,7 +270,8 @@ module mcq_mcast_sched_chk
       for (int j = 0; j < NUM_PORTS; j++) begin
         logic held;
         held = 1'b0;
-        for (int k = 0; k < MAX_INFLIGHT; k++) begin
+        // The holds are searched only where the late fill needs them
+        for (int k = 0; k < MAX_INFLIGHT && live && single_used[i][lc][j]; k++) begin
           logic [INFLIGHT_W-1:0] distance;
           distance = late_slot - INFLIGHT_W'(k);
           if ((distance == INFLIGHT_W'(1) || distance == INFLIGHT_W'(2)) && hold_valid_used[k] &&
