@@ -179,17 +179,23 @@ runtime_library = $(VERILATOR_RUNTIME)/$(call model_kind,$(1))/libverilated.a
 runtime_command = verilator $(call model_kind_flags,$(1)) $(VERILATOR_FLAGS) -Mdir . \
 	--top-module mcq_runtime_stub mcq_runtime_stub.sv
 
+# The library is compiled at -O3 rather than Verilator's -Os, because every
+# assertion calls its assertion-control query twice a cycle and those calls
+# took about a quarter of an 8-port profiling run
+RUNTIME_OPT := OPT_GLOBAL=-O3
+
 define runtime_rules
 $(VERILATOR_RUNTIME)/$(1)/build.cmd: FORCE
 	@mkdir -p $$(@D)
-	@echo '$(call runtime_command,$(1))' > $$@.$$$$$$$$; \
+	@echo '$(call runtime_command,$(1)) $(RUNTIME_OPT)' > $$@.$$$$$$$$; \
 	  cmp -s $$@.$$$$$$$$ $$@ || mv $$@.$$$$$$$$ $$@; rm -f $$@.$$$$$$$$
 
 $(VERILATOR_RUNTIME)/$(1)/libverilated.a: $(VERILATOR_RUNTIME)/$(1)/build.cmd
 	@echo "BUILD verilator runtime ($(1))"
 	@echo 'module mcq_runtime_stub; initial #1 $$$$finish; endmodule' > $$(@D)/mcq_runtime_stub.sv
 	+@cd $$(@D) && rm -f $$(@F) && $(call runtime_command,$(1)) > build.log 2>&1 && \
-	  $$(MAKE) --no-print-directory -f Vmcq_runtime_stub.mk $(RUNTIME_OBJECTS) $$(compile_jobs) \
+	  $$(MAKE) --no-print-directory -f Vmcq_runtime_stub.mk $(RUNTIME_OPT) $(RUNTIME_OBJECTS) \
+	  $$(compile_jobs) \
 	  >> build.log 2>&1 && ar rcs $$(@F) $(RUNTIME_OBJECTS) || \
 	  { echo "NOBUILD verilator runtime ($(1)), log in $$(@D)/build.log"; exit 1; }; \
 	  times > build.times
