@@ -131,9 +131,10 @@ the target.
 
 Every build, test, lint and elaboration step records its CPU seconds, and
 `.ci/run` ends with `.ci/times.py`, which lists them and schedules them on 8
-and on 2 quiet cores. A full `.ci/run` of a clean clone passed in 3,356 s of
-wall time on 8 cores (lint, elab and test 2,988 s, mutants 368 s), with
-other builds running beside it. Its CPU times:
+and on 2 quiet cores. The last full `.ci/run` of a clean clone, made before
+the checker and library changes below, passed in 3,356 s of wall time on 8
+cores (lint, elab and test 2,988 s, mutants 368 s), with other builds running
+beside it. Its CPU times:
 
 | Part | CPU time |
 | --- | --- |
@@ -144,9 +145,66 @@ other builds running beside it. Its CPU times:
 | mutant stage, 30 rows | 40 min |
 | total for lint, elab and test | 312 min |
 
-`.ci/times.py` schedules lint, elab and test at about 39 minutes on 8 quiet
-cores and 157 minutes on 2, and the mutant stage adds about 6 and 20
-minutes, so CI misses the two-hour limit on 2 cores (see Known issues).
+`.ci/times.py` scheduled that run's lint, elab and test at about 39 minutes
+on 8 quiet cores and 157 minutes on 2, and the mutant stage adds about 6 and
+20 minutes, so CI missed the two-hour limit on 2 cores. On 2 cores the
+schedule is within a few minutes of the total CPU time over two, so each CPU
+minute saved takes about half a minute off the 2-core figure.
+
+We profiled the model to find where the time goes. A `perf` profile of
+3,000 cycles of `uniform_090_8c` at 8 ports, on a model built with
+`--prof-cfuncs` so that every function names its module, put 26 % of the
+samples in Verilator's assertion-control query, which every assertion calls
+twice a cycle, and the largest block of the model in the match-engine
+checker's scan for live masks. The checkers that scan every input and output
+pair grow with the square of the port count, so they weigh more at 32 ports
+than in that profile. We changed the following, keeping every property with
+the same meaning.
+
+| Change | Work per cycle at 32 ports, before and after |
+| --- | --- |
+| Run-time library compiled at `-O3` (`RUNTIME_OPT`) | the same 8-port profiling run 11 % faster, the query's share 26 % to 14 % |
+| Match-engine checker live masks from whole pair masks | 65,536 pair steps to 128 mask ORs |
+| Match-engine checker maximality, held pairs and multicast replies | 1,024 pair steps each to 32 or 64 |
+| Request-aggregator checker count bounds | 8,192 steps to 32 |
+| Request-aggregator checker holds by class, every other cycle | 65,536 slot tests to 8,192 |
+| Request-aggregator checker last snapshot held | 16,384 pair steps to 512 row steps and 32 for each held row |
+| Request-aggregator checker flushed counts | 8,192 steps to none outside a flush |
+| VOQ cell counters | 8,192 counter writes to 64 |
+| Multicast checker hold search | 8,192 searches to those the late fill needs |
+
+Each reworked check was shown to fail on a fault planted in a copy of the
+tree:
+
+| Check | Planted fault | Bench | Assertions that fired |
+| --- | --- | --- | --- |
+| `step_unmasked` (live masks) | the engine drops its live masks (`lane_block` held at zero) | `match_engine_same_voq_p4` | `step_unmasked`, `issue_requested` |
+| `issue_maximality` | `accept_in_set` from `&` instead of `\|` | `match_engine_random_p4` | `issue_maximality`, `accept_one_to_one` |
+| `late_reply` | `late_in_busy` inverted | `mcast_sched_random_p4` | `late_reply` |
+| `snap_matches_model` (holds by class) | a class counts as free at a count equal to its matched holds | `request_agg_random_p4` | `snap_matches_model`, `snap_request_free` |
+| `late_visible` (hold search) | the late fill passes `order_single` without a held pair | `mcast_sched_random_p4` | `late_visible` |
+| `count_no_overflow` (count bounds) | a count drops by two on an issue | `uniform_090_1c` (8-port top) | `count_no_overflow` |
+
+The flushed-count and last-snapshot checks and the early half of the
+multicast replies were reworked without a planted fault that reaches them.
+The request-aggregator bench never flushes and never issues, so a fault that
+stops the flush from clearing the counts passes `request_agg_drain_p8`.
+
+The two scheduler checkers were also timed on their own at 32 ports, old
+against new, in a one-off bench (not kept in the repository) that drives
+every input with a changing pattern.
+Run back to back on the shared machine, 4,000 cycles took 4.9 CPU seconds
+with the old checkers and 1.3 to 1.4 with the new ones, a saving of about
+0.9 ms a cycle. Against the 32-port model's 9.5 ms a cycle (105 cycles per
+CPU second) that is under a tenth, so these two checkers are not the main
+cost at 32 ports. The 32-port model itself was not rebuilt after these
+changes, because the shared machine ran at a load average above 30 on 8
+cores and a 32-port build could not finish in the time available. Its new
+speed, and with it the new CI time, is therefore not measured. From the
+parts above we expect the 32-port tests to run roughly 15 to 20 % faster,
+which would take the 2-core figure from 157 to about 145 minutes for lint,
+elab and test, still well above the two hours with the mutants (see Known
+issues).
 
 ## Measured results
 
@@ -273,17 +331,17 @@ in `dv/top/README.rst`.
   limit, so the ingress share stays out of CI. The starter's rows m031 to
   m043 are killed by the engine bench, except m036, whose line (a reset that
   had no effect) was taken out of the design.
-- CI time: about 39 minutes for lint, elab and test on 8 quiet cores
-  against the aim of 15, and about three hours on 2 cores including the
-  mutants against the limit of two (Build and test). The 32-port tests take
-  124 CPU minutes because the 32-port model simulates about 105 cycles per
-  CPU second, a quarter of its speed before multicast, the flush and the
-  quarantine and their checkers were added. The 32-port model's C++ used to
-  compile for most of an hour because the scheduler checkers' port loops were
-  unrolled into functions of up to 178,000 lines and the order checker's
-  per-VOQ assertions gave it about 58,000 scopes. Those loops are now kept as
-  loops and those assertions gathered, and the C++ takes 62 CPU minutes,
-  about 8 minutes on 8 cores.
+- CI time: the last full run scheduled lint, elab and test at about 39
+  minutes on 8 quiet cores against the aim of 15, and at about three hours on
+  2 cores including the mutants against the limit of two (Build and test).
+  The scheduler checkers and the run-time library were since made cheaper,
+  but the new time was not measured and is expected to stay above two hours
+  on 2 cores. The 32-port tests take 124 CPU minutes at about 105 cycles per
+  CPU second. A profile of the 32-port model is still needed to find the
+  rest of its cost. The next candidates are the per-VOQ scans of the ingress
+  order checker, which grow with the square of the port count, and the two
+  assertion-control calls per assertion and cycle. The 32-port model's
+  C++ takes 62 CPU minutes, about 8 minutes on 8 cores.
 - `make elab` reads the design at 16 and 4 ports. The 32-port run
   (`make elab-p32`) is not part of CI.
 - The bound checkers are not gated until the first reset has acted, so they
