@@ -200,7 +200,10 @@ CPU second) that is under a tenth, so these two checkers are not the main
 cost at 32 ports. The 32-port model itself was not rebuilt after these
 changes, because the shared machine ran at a load average above 30 on 8
 cores and a 32-port build could not finish in the time available. Its new
-speed, and with it the new CI time, is therefore not measured. From the
+speed, and with it the new CI time, is therefore not measured. The 8-port
+model and its 51 tests were rerun (50 pass, and `review_mcast_alternate`
+fails as listed). Its tests took 765 CPU seconds against 794, a change within
+the noise of the shared machine. From the
 parts above we expect the 32-port tests to run roughly 15 to 20 % faster,
 which would take the 2-core figure from 157 to about 145 minutes for lint,
 elab and test, still well above the two hours with the mutants (see Known
