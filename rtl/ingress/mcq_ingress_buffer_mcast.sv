@@ -3,8 +3,9 @@
 // empty or from the link entry of the previous head when that one leaves.
 // A small table holds every cell with claims whose read-out has not ended,
 // with its count of such claims and a flag while it is still head, and frees
-// the buffer when both are gone. A head that leaves without any claim is
-// freed at once.
+// the buffer when both are gone. A head that leaves without any claim waits
+// in a slot of its class for the free path, and the next head of that class
+// is not shown until the slot is empty.
 module mcq_ingress_buffer_mcast
   import mcq_pkg::*;
   import mcq_ingress_buffer_pkg::*;
@@ -127,9 +128,14 @@ module mcq_ingress_buffer_mcast
   logic          [          REF_ENTRIES-1:0][    REF_W-1:0] entry_claims;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Free selection over table entries then orphans
+  // Free selection, table entries and orphans in turn
   logic          [         FREE_SOURCES-1:0]                free_request;
   logic          [         FREE_SOURCES-1:0]                free_grant;
+  logic                                                     entry_wants;
+  logic                                                     orphan_turn;
+  logic          [          REF_ENTRIES-1:0]                entry_grant;
+  class_mask_t                                              orphan_grant;
+  class_t                                                   orphan_ptr;
 
   assign enqueue_mcast = enqueue_valid && enqueue.mcast;
   assign enqueue_load  = enqueue_mcast && (mcast_len[enqueue.tclass] == '0);
@@ -241,7 +247,7 @@ module mcq_ingress_buffer_mcast
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      head_valid[c] = loaded[c] && (holdoff[c] == '0) && !frozen[c];
+      head_valid[c] = loaded[c] && (holdoff[c] == '0) && !frozen[c] && !orphan[c];
     end
   end
 
@@ -282,8 +288,10 @@ module mcq_ingress_buffer_mcast
     end
   end
 
-  // Frees: entries with neither claims nor head, then heads that left with no
-  // claim. One per cycle, in cycles without a unicast free.
+  // Frees: entries with neither claims nor head, and heads that left with no
+  // claim. One per cycle, in cycles without a unicast free. When both kinds
+  // wait they take turns, and orphans are taken by round robin over the
+  // classes, so no orphan waits behind a stream of others.
   always_comb begin
     for (int e = 0; e < REF_ENTRIES; e++) begin
       free_request[e] = entry[e].valid && !entry[e].head && (entry[e].claims == '0);
@@ -294,12 +302,45 @@ module mcq_ingress_buffer_mcast
   end
 
   always_comb begin
+    entry_grant = '0;
+    for (int e = REF_ENTRIES - 1; e >= 0; e--) begin
+      if (free_request[e]) begin
+        entry_grant    = '0;
+        entry_grant[e] = 1'b1;
+      end
+    end
+  end
+
+  mcq_rr_pick #(
+      .N(NUM_CLASSES)
+  ) u_orphan_pick (
+      .req  (orphan),
+      .ptr  (orphan_ptr),
+      .grant(orphan_grant)
+  );
+
+  assign entry_wants = entry_grant != '0;
+
+  always_comb begin
     free_grant = '0;
     if (!free_busy) begin
-      for (int s = FREE_SOURCES - 1; s >= 0; s--) begin
-        if (free_request[s]) begin
-          free_grant = '0;
-          free_grant[s] = 1'b1;
+      if (entry_wants && !(orphan_turn && (orphan != '0))) begin
+        free_grant[REF_ENTRIES-1:0] = entry_grant;
+      end else begin
+        free_grant[FREE_SOURCES-1:REF_ENTRIES] = orphan_grant;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      orphan_turn <= 1'b0;
+      orphan_ptr  <= '0;
+    end else if (free_grant != '0) begin
+      orphan_turn <= (free_grant[REF_ENTRIES-1:0] != '0);
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (free_grant[REF_ENTRIES+c]) begin
+          orphan_ptr <= class_t'(c + 1);
         end
       end
     end
