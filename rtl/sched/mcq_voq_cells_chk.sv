@@ -1,15 +1,20 @@
 // Cells of every VOQ against the matches that take them, counted here from
 // the buffers' increments and the issued matchings alone. An issue may only
 // take a cell counted before its own cycle, so a VOQ holding one cell is never
-// matched twice, whichever matchings of a slot request it.
+// matched twice, whichever matchings of a slot request it. The counts are
+// cleared as request aggregation clears its own: every pair of a flushed row
+// or column while its flush lasts, and a quarantined VOQ at its release.
 module mcq_voq_cells_chk
   import mcq_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    input logic      [NUM_PORTS-1:0] inc_valid,
-    input voq_t      [NUM_PORTS-1:0] inc_voq,
+    input logic        [NUM_PORTS-1:0] inc_valid,
+    input voq_t        [NUM_PORTS-1:0] inc_voq,
+    input port_mask_t                  flush_ports,
+    input port_t       [NUM_PORTS-1:0] thaw_dest,
+    input class_mask_t [NUM_PORTS-1:0] thaw_class,
     input logic                      issue_valid,
     input issue_in_t [NUM_PORTS-1:0] issue_by_input
 );
@@ -26,6 +31,7 @@ module mcq_voq_cells_chk
   logic   [NUM_PORTS-1:0]              take;
   voq_t   [NUM_PORTS-1:0]              take_voq;
   where_t                              overdrawn;
+  port_mask_t                          flush_clear;
 
   always_comb begin
     overdrawn = '0;
@@ -38,12 +44,23 @@ module mcq_voq_cells_chk
     end
   end
 
+  // The rows register the flushed ports once more before clearing
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_clear <= '0;
+    end else begin
+      flush_clear <= flush_ports;
+    end
+  end
+
   // Reset per counter, because one reset value of the whole array is above
   // the simulator's replication limit at 32 ports
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int q = 0; q < NUM_VOQ; q++) begin
-        if (!rst_n) begin
+        if (!rst_n || flush_clear[i] || flush_clear[q/NUM_CLASSES]) begin
+          cells[i][q] <= '0;
+        end else if (thaw_dest[i] == port_t'(q / NUM_CLASSES) && thaw_class[i][q%NUM_CLASSES]) begin
           cells[i][q] <= '0;
         end else begin
           cells[i][q] <= cells[i][q] + cells_t'(inc_valid[i] && inc_voq[i] == voq_t'(q)) -
