@@ -456,10 +456,11 @@ Clearing ``PORT_CTRL.ENABLE`` of port ``p`` starts the disable sequence of
        ``FLUSH_DROPS`` of the port and class where it was stored.
      - output queue: at most one cycle per cell of its fullest class, plus a
        few cycles of handshake. Input ``p``: once its last cell in progress
-       has been stored, one cycle to clear the buffer and one cycle per
-       discarded cell to count it. Other inputs: one cell for ``p`` every two
-       cycles in which the input is not matched, and one cycle per cell to
-       count it
+       has been stored, one cycle to clear the buffer and one cycle per class
+       to count its cells, and at most 12 cycles from the clear to the end
+       of its part (checked by ``ingress_buffer_flush_reinit_p8``). Other inputs: one cell for ``p``
+       in each matching without a unicast cell from that input, and at least
+       one such matching in every eight
    * - 4
      - ``PORT_STATUS.DISABLED`` of ``p`` is set.
      -
@@ -483,13 +484,18 @@ port_up".
 
 The input buffer of ``p`` discards its cells in one step, unicast and
 multicast alike, and starts again empty with all 1,024 cells free, including
-any free-list address lost to an uncorrectable error. Every other input drains
-its cells for output ``p`` at up to one cell per matching, using the matchings
-in which it sends nothing. An input that is matched in every matching for
-other outputs therefore holds step 3 of ``p`` until it has a free matching.
-By design, an input with ``n`` cells for ``p`` and no other matchings
-finishes its part in about ``2n`` cycles plus a few cycles of handshake. This
-bound follows from the drain rate and was not measured.
+any free-list address lost to an uncorrectable error. Its flush drops reach
+the counters as one count per class. Every other input drains its cells for
+output ``p`` at up to one cell per matching, using the matchings in which it
+sends no unicast cell. While any port is flushed, one matching in every eight
+carries no unicast request at all, so an input that is matched in every other
+matching still drains a cell every 16 cycles. Unicast throughput during step 3
+is therefore 7/8 of what it would be. An input with ``n`` cells for ``p``
+finishes its part in about ``2n`` cycles when it has no other matchings, and
+in at most ``16n`` cycles when it is matched in all it can be, plus a few
+cycles of handshake in both cases. The share of one matching in eight is
+checked by ``request_agg_drain_share_p8``. The two drain times follow from it
+and from the drain rate, and were not measured at the pins.
 
 Multicast
 ---------

@@ -9,8 +9,10 @@ module mcq_csr_acc
 #(
     parameter int unsigned KINDS     = 8,
     parameter int unsigned GROUP_W   = 4,
-    parameter int unsigned ACC_W     = 9,
-    parameter int unsigned ECC_ACC_W = 11
+    parameter int unsigned ACC_W       = 9,
+    parameter int unsigned ECC_ACC_W   = 11,
+    parameter int unsigned FLUSH_ACC_W = 20,
+    parameter int unsigned VALUE_W     = 20
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,7 +26,7 @@ module mcq_csr_acc
 
     input  logic                              flush,
     input  logic [GROUP_W-1:0]                flush_group,
-    output logic [  KINDS-1:0][ECC_ACC_W-1:0] flush_value
+    output logic [  KINDS-1:0][  VALUE_W-1:0] flush_value
 );
 
   // Counter kinds of a port and class
@@ -50,6 +52,7 @@ module mcq_csr_acc
   localparam int unsigned PORT_GROUP = NUM_CLASSES;
   localparam int unsigned GROUPS = NUM_CLASSES + 1;
   localparam int unsigned ECC_INC_W = 2;
+  localparam int unsigned FLUSH_INC_W = FLUSH_COUNT_W + 1;
 
   function automatic logic class_event(
       int unsigned kind, class_t tclass, logic rx_cell, class_t rx_class, logic congestion_drop,
@@ -67,7 +70,7 @@ module mcq_csr_acc
     endcase
   endfunction
 
-  logic [            KINDS-1:0][ECC_ACC_W-1:0] group_value          [GROUPS];
+  logic [            KINDS-1:0][  VALUE_W-1:0] group_value          [GROUPS];
   logic [EGRESS_POISON_DROPS:0]                port_hit;
   logic                                        unused_uncorrectable;
 
@@ -84,18 +87,18 @@ module mcq_csr_acc
       if (k == CLASS_RESERVED) begin : g_no_source
         assign group_value[c][k] = '0;
       end else if (k == FLUSH_DROPS) begin : g_flush
-        // The input buffer, the output queue and a cell cut off at the egress
-        // can each discard one cell of the class in a cycle
-        logic [ECC_INC_W-1:0] flushed;
-        logic [ECC_ACC_W-1:0] count;
+        // The input buffer reports a count of cells of one class, and the
+        // output queue and a cell cut off at the egress one cell each
+        logic [FLUSH_INC_W-1:0] flushed;
+        logic [FLUSH_ACC_W-1:0] count;
 
-        assign flushed = ECC_INC_W'(buffer.flush_drop && buffer.flush_class == class_t'(c)) +
-            ECC_INC_W'(oq.flush_drop[c]) +
-            ECC_INC_W'(egress.flush_drop && egress.tx_class == class_t'(c));
+        assign flushed = ((buffer.flush_class == class_t'(c)) ?
+            FLUSH_INC_W'(buffer.flush_count) : '0) + FLUSH_INC_W'(oq.flush_drop[c]) +
+            FLUSH_INC_W'(egress.flush_drop && egress.tx_class == class_t'(c));
 
         mcq_csr_acc_count #(
-            .WIDTH(ECC_ACC_W),
-            .INC_W(ECC_INC_W)
+            .WIDTH(FLUSH_ACC_W),
+            .INC_W(FLUSH_INC_W)
         ) u_count (
             .clk      (clk),
             .rst_n    (rst_n),
@@ -104,7 +107,7 @@ module mcq_csr_acc
             .count    (count)
         );
 
-        assign group_value[c][k] = count;
+        assign group_value[c][k] = VALUE_W'(count);
       end else begin : g_count
         logic             hit;
         logic [ACC_W-1:0] count;
@@ -137,7 +140,7 @@ module mcq_csr_acc
             .count    (count)
         );
 
-        assign group_value[c][k] = ECC_ACC_W'(count);
+        assign group_value[c][k] = VALUE_W'(count);
       end
     end
   end
@@ -173,7 +176,7 @@ module mcq_csr_acc
           .count    (count)
       );
 
-      assign group_value[PORT_GROUP][k] = count;
+      assign group_value[PORT_GROUP][k] = VALUE_W'(count);
     end else begin : g_count
       logic [ACC_W-1:0] count;
 
@@ -188,7 +191,7 @@ module mcq_csr_acc
           .count    (count)
       );
 
-      assign group_value[PORT_GROUP][k] = ECC_ACC_W'(count);
+      assign group_value[PORT_GROUP][k] = VALUE_W'(count);
     end
   end
 

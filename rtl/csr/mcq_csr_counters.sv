@@ -48,6 +48,12 @@ module mcq_csr_counters
   localparam int unsigned ECC_EVENTS_MAX = 3;
   localparam int unsigned ACC_W = $clog2(FLUSH_INTERVAL_MAX + 1);
   localparam int unsigned ECC_ACC_W = $clog2(ECC_EVENTS_MAX * FLUSH_INTERVAL_MAX + 1);
+  // A flush counter takes a whole input buffer count and two single cells in a
+  // cycle. Only its accumulators are this wide, and the upper bits of the
+  // others are constant zero.
+  localparam int unsigned FLUSH_EVENTS_MAX = (1 << FLUSH_COUNT_W) + 1;
+  localparam int unsigned FLUSH_ACC_W = $clog2(FLUSH_EVENTS_MAX * FLUSH_INTERVAL_MAX + 1);
+  localparam int unsigned VALUE_W = (FLUSH_ACC_W > ECC_ACC_W) ? FLUSH_ACC_W : ECC_ACC_W;
 
   // Address map
   localparam int unsigned ADDR_PORT_W = 5;
@@ -56,7 +62,7 @@ module mcq_csr_counters
   localparam logic [1:0] PORT_COUNTER_SPACE = 2'b10;
 
   typedef logic [KINDS-1:0][COUNTER_W-1:0] word_t;
-  typedef logic [KINDS-1:0][ECC_ACC_W-1:0] acc_group_t;
+  typedef logic [KINDS-1:0][VALUE_W-1:0] acc_group_t;
   typedef logic [WORD_W-1:0] word_index_t;
   typedef logic [GROUP_W-1:0] group_t;
   typedef logic [KIND_W-1:0] kind_t;
@@ -183,8 +189,10 @@ module mcq_csr_counters
     mcq_csr_acc #(
         .KINDS    (KINDS),
         .GROUP_W  (GROUP_W),
-        .ACC_W    (ACC_W),
-        .ECC_ACC_W(ECC_ACC_W)
+        .ACC_W      (ACC_W),
+        .ECC_ACC_W  (ECC_ACC_W),
+        .FLUSH_ACC_W(FLUSH_ACC_W),
+        .VALUE_W    (VALUE_W)
     ) u_acc (
         .clk        (clk),
         .rst_n      (rst_n),

@@ -157,8 +157,8 @@ module mcq_ingress_buffer
   ib_addr_t                                        readout_free_addr;
   class_t                                          readout_free_class;
   cell_attr_t                                      readout_free_attr;
-  logic                                            flush_drop_valid;
   class_t                                          flush_drop_class;
+  flush_count_t                                    flush_drop_count;
   logic                                            cell_start;
   logic                                            cell_complete;
   port_mask_t                                      cell_stripped;
@@ -482,7 +482,8 @@ module mcq_ingress_buffer
       .enqueue_class      (order_enqueue.tclass),
       .dequeue_valid      (order_dequeue_valid),
       .dequeue_class      (dequeue_class),
-      .issue_here         (issue.valid && issue.by_input[port_id].valid),
+      .issue_here         (issue.valid && issue.by_input[port_id].valid
+          && !issue.by_input[port_id].mcast),
       .drain_valid        (drain_valid),
       .drain_voq          (drain_voq),
       .drain_busy         (drain_busy),
@@ -493,8 +494,8 @@ module mcq_ingress_buffer
       .remove_class       (mcast_head.remove_class),
       .remove_outputs     (mcast_head.remove_outputs),
       .reinit             (reinit),
-      .drop_valid         (flush_drop_valid),
-      .drop_class         (flush_drop_class)
+      .drop_class         (flush_drop_class),
+      .drop_count         (flush_drop_count)
   );
 
   assign unit_rst_n = rst_n && !reinit;
@@ -575,7 +576,7 @@ module mcq_ingress_buffer
       events.buffer.ptr_where        <= ptr_where;
       events.buffer.quarantine_drop  <= reclaim_free_valid;
       events.buffer.quarantine_class <= reclaim_free_class;
-      events.buffer.flush_drop       <= flush_drop_valid;
+      events.buffer.flush_count      <= flush_drop_count;
       events.buffer.flush_class      <= flush_drop_class;
     end
   end

@@ -6,7 +6,7 @@ bind mcq_ingress_buffer mcq_ingress_buffer_chk u_ingress_buffer_chk (
     .port_id           (port_id),
     .issue_valid       (issue.valid),
     .issue_plane       (issue.plane),
-    .issue_here        (issue.valid && u_queue.issue_sel.valid),
+    .issue_here        (issue.valid && u_queue.issue_sel.valid && !u_queue.issue_sel.mcast),
     .deq_valid         (deq_valid && !deq_empty),
     .deq_addr          (deq_addr),
     .plane_busy        (u_read.busy & ~u_read.cell_empty),

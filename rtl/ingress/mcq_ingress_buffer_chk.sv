@@ -208,12 +208,12 @@ module mcq_ingress_buffer_chk
     else $error("mcq_ingress_buffer %0d: plane %0d beat outside a read-out", port_id, p);
   end
 
-  // A drain takes only an issue cycle that this input does not use, and its
-  // free never meets a read-out's
+  // A drain takes only an issue cycle without a unicast issue for this input,
+  // and its free never meets a read-out's
   drain_in_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       drain_valid |-> !phase[0] && !issue_here)
-  else $error("mcq_ingress_buffer %0d: drain beside an issue", port_id);
+  else $error("mcq_ingress_buffer %0d: drain beside a unicast issue", port_id);
 
   drain_free_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(drain_free_valid && readout_free_valid))

@@ -2,11 +2,14 @@
 // port is requested, we wait until no cell is still being written, count every
 // queued cell per class and clear the whole buffer in one cycle. For every
 // other flushed port we drain its column of VOQs through the dequeue path in
-// the even cycles that carry no issue for this input, and count each drained
-// cell. Outputs taken from multicast cells because their port is down are
-// counted here too, both those the ingress port strips from the fanout of an
-// arriving cell and those the multicast scheduler removes from a head. A done
-// bit rises once its part is finished and every count has been sent.
+// the even cycles that carry no unicast issue for this input, and count each
+// drained cell. Request aggregation leaves such a cycle in every few
+// matchings while a flush lasts. Outputs taken from multicast cells because
+// their port is down are counted here too, both those the ingress port strips from the fanout of an
+// arriving cell and those the multicast scheduler removes from a head. The
+// counts are kept per class and sent one class per cycle, each as a whole
+// count, so the count after a clear takes one cycle per class. A done bit
+// rises once its part is finished and every count has been sent.
 module mcq_ingress_flush
   import mcq_pkg::*;
   import mcq_ingress_buffer_pkg::*;
@@ -38,6 +41,7 @@ module mcq_ingress_flush
     input class_t               dequeue_class,
 
     // Drain through the dequeue path
+    // A unicast issue for this input, which takes the dequeue stage
     input  logic       issue_here,
     output logic       drain_valid,
     output voq_t       drain_voq,
@@ -54,9 +58,9 @@ module mcq_ingress_flush
     // Clear of the whole buffer and of admission
     output logic reinit,
 
-    // Flush drops, one per cycle
-    output logic   drop_valid,
-    output class_t drop_class
+    // Flush drops, a count of one class per cycle, zero when none
+    output class_t       drop_class,
+    output flush_count_t drop_count
 );
 
   // Cycles from the last beat of a cell to its length update, with margin
@@ -64,6 +68,7 @@ module mcq_ingress_flush
   localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
   localparam int unsigned PENDING_W = IB_COUNT_W + 2;
   localparam int unsigned REMOVED_W = $clog2(NUM_PORTS + 1);
+  localparam int unsigned SEND_MAX = (1 << FLUSH_COUNT_W) - 1;
 
   typedef logic [PENDING_W-1:0] pending_t;
 
@@ -115,6 +120,7 @@ module mcq_ingress_flush
   pending_t    [NUM_CLASSES-1:0] pending;
   class_mask_t                   pending_any;
   class_mask_t                   send_pick;
+  pending_t    [NUM_CLASSES-1:0] send_amount;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -305,12 +311,19 @@ module mcq_ingress_flush
 
   assign send_pick = pending_any & ~(pending_any - 1'b1);
 
+  // A count above what one event carries is sent over several cycles
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      send_amount[c] = (pending[c] > pending_t'(SEND_MAX)) ? pending_t'(SEND_MAX) : pending[c];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending <= '0;
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        pending[c] <= pending[c] - pending_t'(send_pick[c])
+        pending[c] <= pending[c] - (send_pick[c] ? send_amount[c] : '0)
             + (reinit ? pending_t'(class_cells[c]) + pending_t'(mcast_len[c]) : '0)
             + pending_t'(drain_drop_valid && (drain_drop_class == class_t'(c)))
             + ((removed_valid && (removed_class == class_t'(c))) ? pending_t'(removed_count) : '0)
@@ -321,14 +334,15 @@ module mcq_ingress_flush
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      drop_valid <= 1'b0;
       drop_class <= '0;
+      drop_count <= '0;
     end else begin
-      drop_valid <= pending_any != '0;
       drop_class <= '0;
+      drop_count <= '0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (send_pick[c]) begin
           drop_class <= class_t'(c);
+          drop_count <= FLUSH_COUNT_W'(send_amount[c]);
         end
       end
     end

@@ -249,17 +249,21 @@ package mcq_pkg;
     logic [ECC_SYNDROME_W-1:0] syndrome;
   } ecc_where_t;
 
+  // A flush count of the input buffer covers up to a whole class of cells
+  localparam int unsigned FLUSH_COUNT_W = IB_COUNT_W;
+  typedef logic [FLUSH_COUNT_W-1:0] flush_count_t;
+
   typedef struct packed {
-    logic       ecc_corrected;
-    logic       ecc_uncorrected;
-    logic       ptr_corrected;
-    logic       ptr_uncorrected;
-    ecc_where_t ecc_where;
-    ecc_where_t ptr_where;
-    logic       flush_drop;
-    class_t     flush_class;
-    logic       quarantine_drop;
-    class_t     quarantine_class;
+    logic         ecc_corrected;
+    logic         ecc_uncorrected;
+    logic         ptr_corrected;
+    logic         ptr_uncorrected;
+    ecc_where_t   ecc_where;
+    ecc_where_t   ptr_where;
+    flush_count_t flush_count;
+    class_t       flush_class;
+    logic         quarantine_drop;
+    class_t       quarantine_class;
   } buffer_events_t;
 
   typedef struct packed {

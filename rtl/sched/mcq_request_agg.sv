@@ -59,7 +59,12 @@ module mcq_request_agg
   sched_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] snap_count;
 
   // Flushed ports
+  localparam int unsigned DRAIN_SHARE = 8;
+  localparam int unsigned SHARE_W = $clog2(DRAIN_SHARE);
+
   port_mask_t flush_ports;
+  logic [SHARE_W-1:0] share_count;
+  logic withhold;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -68,6 +73,22 @@ module mcq_request_agg
       flush_ports <= flush;
     end
   end
+
+  // Drain share. While any port is flushed, one snapshot in every DRAIN_SHARE
+  // carries no unicast request, so that every input has an issue cycle free
+  // for its drain even when it is matched in every other matching. The count
+  // steps after each even phase and the rows register withhold, which keeps
+  // it steady over the odd cycle that loads a snapshot and the even cycle
+  // that presents it.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush_ports == '0) begin
+      share_count <= '0;
+    end else if (!phase[0]) begin
+      share_count <= (share_count == SHARE_W'(DRAIN_SHARE - 1)) ? '0 : share_count + 1'b1;
+    end
+  end
+
+  assign withhold = (flush_ports != '0) && (share_count == SHARE_W'(DRAIN_SHARE - 1));
 
   assign slot_valid = snapshot.hold_valid;
   assign slot_hold  = snapshot.hold;
@@ -150,6 +171,7 @@ module mcq_request_agg
         .port_up      (cfg.port_up[i]),
         .flush_ports  (flush_ports),
         .flush_row    (flush_ports[i]),
+        .withhold     (withhold),
         .inc_dest     (inc_dest[i]),
         .inc_class    (inc_class[i]),
         .dec_dest     (dec_dest[i]),

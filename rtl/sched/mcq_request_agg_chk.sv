@@ -297,8 +297,43 @@ module mcq_request_agg_chk
         masked.tclass
     );
 
+  // Drain share. While a port is flushed a snapshot may be withheld whole,
+  // and at most DRAIN_SHARE snapshots in a row carry a request, so that every
+  // input has a matching without unicast for its drain, and a snapshot the
+  // model expects requests in is withheld at most once in DRAIN_SHARE. Both
+  // bounds allow one snapshot of slack, because the model's count starts a
+  // cycle apart from the design's.
+  localparam int unsigned DRAIN_SHARE = 8;
+
+  logic withheld_whole;
+  int unsigned requested_run;
+  int unsigned since_withheld;
+
+  assign withheld_whole = (flush_ports != '0) && (snap_req == '0) && (snap_clear == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush_ports == '0) begin
+      requested_run  <= 0;
+      since_withheld <= 0;
+    end else if (snap_valid) begin
+      requested_run  <= (snap_req == '0) ? 0 : requested_run + 1;
+      since_withheld <= (withheld_whole && expect_req != '0) ? 0 : since_withheld + 1;
+    end
+  end
+
+  drain_share :
+  assert property (@(posedge clk) disable iff (!rst_n) requested_run <= DRAIN_SHARE)
+  else $error("request_agg: %0d snapshots in a row with requests during a flush", requested_run);
+
+  drain_share_rare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snap_valid && expect_valid && withheld_whole && expect_req != '0
+      |-> since_withheld >= DRAIN_SHARE - 2)
+  else $error("request_agg: snapshot withheld %0d snapshots after the last", since_withheld);
+
   snap_matches_model :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_valid && expect_valid |-> !mismatch.found)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snap_valid && expect_valid && !withheld_whole |-> !mismatch.found)
   else
     $error(
         "request_agg: snapshot differs at input %0d output %0d (expected req %0b class %0d)",

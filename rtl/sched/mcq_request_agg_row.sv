@@ -11,6 +11,7 @@ module mcq_request_agg_row
     input logic port_up,
     input port_mask_t flush_ports,
     input logic flush_row,
+    input logic withhold,
 
     input port_t       inc_dest,
     input class_mask_t inc_class,
@@ -43,6 +44,9 @@ module mcq_request_agg_row
   class_mask_t [NUM_CLASSES-1:0] outranks;
   level_t      [NUM_CLASSES-1:0] level;
   port_mask_t                    flush_clear;
+  logic                          withheld;
+  logic        [  NUM_PORTS-1:0] pair_req;
+  logic        [  NUM_PORTS-1:0] pair_clear;
 
   // Row copies. The phase advances every cycle, so the cycle after an even
   // phase is the odd one in which the snapshot is loaded. The first cycle
@@ -54,14 +58,20 @@ module mcq_request_agg_row
       outranks    <= '0;
       level       <= '0;
       flush_clear <= '0;
+      withheld    <= 1'b0;
     end else begin
       load        <= even_phase;
       up          <= port_up;
       outranks    <= next_outranks;
       level       <= next_level;
       flush_clear <= flush_ports | {NUM_PORTS{flush_row}};
+      withheld    <= withhold;
     end
   end
+
+  // A withheld snapshot shows no request of this row
+  assign req       = pair_req & {NUM_PORTS{!withheld}};
+  assign req_clear = pair_clear & {NUM_PORTS{!withheld}};
 
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_pair
     class_mask_t                    increment;
@@ -99,8 +109,8 @@ module mcq_request_agg_row
         .outranks  (outranks),
         .level     (level),
         .count     (count[j]),
-        .req       (req[j]),
-        .req_clear (req_clear[j]),
+        .req       (pair_req[j]),
+        .req_clear (pair_clear[j]),
         .req_class (req_class[j]),
         .req_level (req_level[j]),
         .req_count (req_count[j])

@@ -261,7 +261,7 @@ module mcq_csr_tb;
       class_count[p][ev_ingress[p].nodest_class][3] += ev_ingress[p].nodest_drop;
       class_count[p][ev_buffer[p].quarantine_class][4] += ev_buffer[p].quarantine_drop;
       class_count[p][ev_oq[p].poison_class][6] += ev_oq[p].poison_drop;
-      class_count[p][ev_buffer[p].flush_class][5] += ev_buffer[p].flush_drop;
+      class_count[p][ev_buffer[p].flush_class][5] += ev_buffer[p].flush_count;
       class_count[p][ev_egress[p].tx_class][5] += ev_egress[p].flush_drop;
       for (int c = 0; c < 8; c++) begin
         class_count[p][c][5] += ev_oq[p].flush_drop[c];
@@ -697,6 +697,14 @@ module mcq_csr_tb;
     return ecc_where_t'(next_random(rng_events));
   endfunction
 
+  // Input buffer flush counts: the largest in a storm, else often one cell
+  function automatic flush_count_t event_count();
+    if (event_storm) return '1;
+    if (!event_bit()) return '0;
+    if (next_random(rng_events) % 2 == 0) return flush_count_t'(1);
+    return flush_count_t'(1 + next_random(rng_events) % ((1 << FLUSH_COUNT_W) - 1));
+  endfunction
+
   function automatic class_mask_t event_classes();
     class_mask_t mask;
     for (int c = 0; c < 8; c++) mask[c] = event_bit();
@@ -730,7 +738,7 @@ module mcq_csr_tb;
             ptr_uncorrected: event_bit(),
             ecc_where: event_where(),
             ptr_where: event_where(),
-            flush_drop: event_bit(),
+            flush_count: event_count(),
             flush_class: event_class(),
             quarantine_drop: event_bit(),
             quarantine_class: event_class()

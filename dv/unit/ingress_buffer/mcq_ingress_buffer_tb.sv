@@ -295,7 +295,10 @@ module mcq_ingress_buffer_tb;
   int                                drops_seen            [NUM_CLASSES];
   int unsigned                       cells_drained;
   int unsigned                       reinits_seen;
+  longint                            reinit_cycle;
+  int                                reinit_cells;
   int unsigned                       drain_beside_issue;
+  int unsigned                       drain_beside_mcast;
 
   // Tallies
   int unsigned                       cells_sent;
@@ -1448,8 +1451,11 @@ module mcq_ingress_buffer_tb;
       cells_drained++;
     end
     if (u_buffer.u_flush.drain_valid === 1'b1 && issue.valid === 1'b1
-        && issue.by_input[PORT].valid === 1'b1)
-      fail("drain in a cycle with an issue for this input");
+        && issue.by_input[PORT].valid === 1'b1 && issue.by_input[PORT].mcast !== 1'b1)
+      fail("drain in a cycle with a unicast issue for this input");
+    if (u_buffer.u_flush.drain_valid === 1'b1 && issue.valid === 1'b1
+        && issue.by_input[PORT].valid === 1'b1 && issue.by_input[PORT].mcast === 1'b1)
+      drain_beside_mcast++;
     if (u_buffer.u_flush.drain_valid === 1'b1 && u_buffer.u_queue.s2_valid === 1'b1
         && u_buffer.u_queue.s2_drain !== 1'b1)
       drain_beside_issue++;
@@ -1464,9 +1470,13 @@ module mcq_ingress_buffer_tb;
       cell_ended(id);
       cells.delete(id);
     end
-    if (events.buffer.flush_drop === 1'b1) drops_seen[events.buffer.flush_class]++;
+    if (events.buffer.flush_count !== '0)
+      drops_seen[events.buffer.flush_class] += int'(events.buffer.flush_count);
     if (buffer_reinit === 1'b1) begin
       reinits_seen++;
+      reinit_cycle = cycle;
+      reinit_cells = 0;
+      foreach (voq_cells[q]) reinit_cells += voq_cells[q].size();
       if (!flush_mask[PORT]) fail("re-initialization without a flush of this port");
       if (port_up) fail("re-initialization while port_up is high");
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -2684,6 +2694,12 @@ module mcq_ingress_buffer_tb;
       run_for(40);
       flush_ports(gone, 4000);
       if (reinits_seen != round + 1) fail("no re-initialization");
+      // The count takes a cycle per class, and done follows within four cycles
+      if (cycle - reinit_cycle > longint'(NUM_CLASSES + 4))
+        fail($sformatf("done %0d cycles after the re-initialization of %0d cells",
+                       cycle - reinit_cycle, reinit_cells));
+      if (reinit_cells <= NUM_CLASSES + 4)
+        fail($sformatf("only %0d cells queued at the re-initialization", reinit_cells));
       if (u_buffer.u_alloc.bump != '0 || u_buffer.u_alloc.stored != '0
           || u_admission.lost_addresses != '0 || u_admission.lossy_stored != '0)
         fail("allocator or admission not cleared");

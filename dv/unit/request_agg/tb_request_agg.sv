@@ -11,6 +11,12 @@ module tb_request_agg;
   localparam int MAX_LATENCY = 16;
   localparam int COUNT_MAX = SCHED_COUNT_MAX;
   localparam int NONE = -1;
+  // Request aggregation withholds one snapshot in every DRAIN_SHARE during a
+  // flush, and the drain_share test runs one between these cycles
+  localparam int DRAIN_SHARE = 8;
+  localparam int SHARE_FLUSHED = 1;
+  localparam longint SHARE_FLUSH_ON = 300;
+  localparam longint SHARE_FLUSH_OFF = 1100;
 
   import "DPI-C" function void tb_report(
     input int    failures,
@@ -184,6 +190,14 @@ module tb_request_agg;
   longint reset_at;
   bit watch;
 
+  // Drain share: snapshots in a row that request for each input, and the
+  // snapshots withheld whole during the flush
+  int share_run[N];
+  int share_longest[N];
+  int share_snapshots;
+  int share_withheld;
+  int share_full;
+
   // Core reset at the start and, in the random test, once in mid-traffic
   longint reset_cycle;
 
@@ -272,7 +286,37 @@ module tb_request_agg;
     expect_valid = 1'b1;
   endtask
 
+  function automatic bit flush_window(longint at);
+    return test_name == "drain_share" && at >= reset_at + SHARE_FLUSH_ON
+        && at <= reset_at + SHARE_FLUSH_OFF + 4;
+  endfunction
+
+  function automatic bit snapshot_empty();
+    for (int i = 0; i < N; i++) begin
+      for (int j = 0; j < N; j++) begin
+        if (snapshot.req[i][j] || snapshot.req_clear[i][j]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit expect_any();
+    for (int i = 0; i < N; i++) begin
+      for (int j = 0; j < N; j++) begin
+        if (expect_req[i][j]) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic check_snapshot();
+    // A snapshot withheld for the drains of a flush shows nothing
+    if (expect_valid && flush_window(cycle) && snapshot_empty() && expect_any()) begin
+      if (cycle >= reset_at + SHARE_FLUSH_ON + 8 && cycle <= reset_at + SHARE_FLUSH_OFF) begin
+        share_withheld++;
+      end
+      return;
+    end
     for (int i = 0; i < N; i++) begin
       for (int j = 0; j < N; j++) begin
         bit req;
@@ -447,7 +491,7 @@ module tb_request_agg;
           match_step(k, 100);
         end
       end
-      "drain": match_step(k, 100);
+      "drain", "drain_share": match_step(k, 100);
       default: match_step(k, take_percent);
     endcase
   endtask
@@ -547,6 +591,17 @@ module tb_request_agg;
       "drain": begin
         if (cycle == reset_at + 3) begin
           len[0][1][5] = 40;
+        end
+      end
+      // Every pair without the flushed port backlogged, so that each input
+      // is matched in every matching
+      "drain_share": begin
+        for (int i = 0; i < N; i++) begin
+          for (int j = 0; j < N; j++) begin
+            if (i != SHARE_FLUSHED && j != SHARE_FLUSHED && len[i][j][j%C] < 2 * COUNT_MAX) begin
+              len[i][j][j%C]++;
+            end
+          end
         end
       end
       default: ;
@@ -707,6 +762,26 @@ module tb_request_agg;
           snapshots_with_any++;
         end
       end
+      "drain_share": begin
+        if (cycle >= reset_at + SHARE_FLUSH_ON + 8 && cycle <= reset_at + SHARE_FLUSH_OFF) begin
+          bit full;
+          full = 1'b1;
+          share_snapshots++;
+          for (int i = 0; i < N; i++) begin
+            bit any;
+            any = 1'b0;
+            for (int j = 0; j < N; j++) begin
+              any = any || snapshot.req[i][j];
+            end
+            if (i != SHARE_FLUSHED) begin
+              full = full && any;
+              share_run[i] = any ? share_run[i] + 1 : 0;
+              if (share_run[i] > share_longest[i]) share_longest[i] = share_run[i];
+            end
+          end
+          if (full) share_full++;
+        end
+      end
       default: ;
     endcase
   endtask
@@ -762,6 +837,30 @@ module tb_request_agg;
                ));
         end
       end
+      "drain_share": begin
+        // Every input but the flushed one requests in every snapshot it is
+        // shown, so only the withheld ones leave it a matching for its drain
+        $display("drain_share: %0d snapshots in the flush, %0d withheld, %0d with every input",
+                 share_snapshots, share_withheld, share_full);
+        if (share_full + share_withheld != share_snapshots) begin
+          fail($sformatf("drain_share: only %0d of %0d snapshots request every input",
+                         share_full + share_withheld, share_snapshots));
+        end
+        for (int i = 0; i < N; i++) begin
+          if (share_longest[i] >= DRAIN_SHARE) begin
+            fail($sformatf("drain_share: input %0d requested in %0d snapshots in a row", i,
+                           share_longest[i]));
+          end
+        end
+        if (share_withheld * DRAIN_SHARE > share_snapshots + DRAIN_SHARE) begin
+          fail($sformatf("drain_share: %0d of %0d snapshots withheld", share_withheld,
+                         share_snapshots));
+        end
+        if (share_snapshots < 300 || share_withheld == 0) begin
+          fail($sformatf("drain_share: %0d snapshots, %0d withheld", share_snapshots,
+                         share_withheld));
+        end
+      end
       default: begin
         $display("random: %0d snapshots, %0d cells issued", snapshots, cells_issued);
         // Guards against a run in which the models stalled and checked little
@@ -790,6 +889,13 @@ module tb_request_agg;
       single_requests[j] = 0;
       single_clear[j] = 0;
     end
+    for (int i = 0; i < N; i++) begin
+      share_run[i] = 0;
+      share_longest[i] = 0;
+    end
+    share_snapshots = 0;
+    share_withheld = 0;
+    share_full = 0;
     watch = 1'b0;
     reset_at = 0;
     reset_cycle = (test_name == "random") ? run_cycles / 2 + longint'(random_below(100)) : -1;
@@ -850,6 +956,8 @@ module tb_request_agg;
         inc_valid = '0;
       end
       drive(inc_valid, inc_voq);
+      drv_flush <= (test_name == "drain_share" && cycle + 1 >= reset_at + SHARE_FLUSH_ON
+                    && cycle + 1 < reset_at + SHARE_FLUSH_OFF) ? port_mask_t'(1 << SHARE_FLUSHED) : '0;
       watch = cycle >= reset_at + 40 && cycle < run_cycles - 40;
       rst_n <= !in_reset(cycle + 1);
       cycle++;

@@ -33,3 +33,7 @@ $(eval $(call request_agg_test,request_agg_one_cell_p4,request_agg_p4,4,+test=on
 $(eval $(call request_agg_test,request_agg_random_p8,request_agg_p8,8,+test=random +seed_name=marten +cycles=20000))
 $(eval $(call request_agg_test,request_agg_random_fast_holds_p8,request_agg_p8,8,+test=random +seed_name=otter +cycles=20000 +match_delay=0))
 $(eval $(call request_agg_test,request_agg_drain_p8,request_agg_p8,8,+test=drain +seed_name=teal +cycles=600 +match_delay=1))
+
+# An input matched in every matching while another port is flushed still
+# gets matchings without unicast for its drain
+$(eval $(call request_agg_test,request_agg_drain_share_p8,request_agg_p8,8,+test=drain_share +seed_name=drain_share_8p +cycles=1400 +match_delay=1))
