@@ -82,9 +82,12 @@ top-level tests of `make test` (8-port and 32-port builds):
   `PORT_STATUS.DISABLED`). The flush empties the output queue, clears the
   disabled port's input buffer and admission in one step, and drains the
   cells for the port at every other input through the dequeue path in the
-  matchings that input leaves unused, returning their lossless credits.
+  matchings without a unicast cell from that input, returning their
+  lossless credits. During the flush one matching in every eight carries no
+  unicast request, so every input drains even when it is fully matched.
   Every discarded cell, and every multicast copy lost to a port that is
-  down, is counted in `FLUSH_DROPS`.
+  down, is counted in `FLUSH_DROPS`, and the disabled input reports its
+  count in one event per class.
 - Link-pointer quarantine. A double-bit error in a next pointer freezes that
   queue alone: its requests are masked, arrivals for it are dropped, matches
   in flight read out empty and poisoned, and a background walk over the owner
@@ -213,14 +216,22 @@ in `dv/top/README.rst`.
 
 ## Known issues
 
-- A disabled input counts its discarded cells in `FLUSH_DROPS` at one per
-  cycle, because the buffer's flush event carries one count, so step 3 of a
-  disable lasts about one cycle per queued cell (316 cycles in
-  `port_disable_full8`), and a port enabled again during the sequence comes
-  up only after that. The drain at the other inputs uses only the matchings
-  in which an input sends nothing, so an input matched in every matching for
-  other outputs holds step 3 until it has a free matching. The 32-port
-  `port_disable_full` has not been run with the input-buffer flush.
+- A port disable reports `PORT_STATUS.DISABLED` 292 cycles after the write
+  in `port_disable_full8`, with 563 cells discarded (316 before the flush
+  count per class). The time was not broken down by step. The disabled
+  input's count takes at most 12 cycles, so we take the rest to be the drain
+  at the other inputs and the output queue's discard. The 32-port `port_disable_full` has not been run with the input-buffer flush,
+  the per-class flush count or the drain share.
+- The input buffer still writes its banks in the cycle a beat is placed, so
+  its worst path at 8 ports runs from the admission verdict to the bank
+  write enables. A version that registers the bank write, with the commit
+  one cycle after the write to keep enqueues on their phase parity, had
+  479 ps of slack at 8 ports, but it failed `ingress_buffer_random_p8` (a
+  schedulable count of 13 against 15 queued cells after the congested
+  phase), so it is not in the design. The synthesis wrapper of the input
+  buffer does not connect the buffer's flush port, so
+  `make synth-mcq_ingress_buffer` stops at elaboration. The slack above was
+  taken with the port connected in a copy of the wrapper.
 - Unicast and multicast cells alternating on one output reach 0.54 of the
   line rate (59.8 % of a 0.95 load delivered), against the review's target
   of the offered load (`review_mcast_alternate`). Two attempts were made
@@ -229,10 +240,6 @@ in `dv/top/README.rst`.
   the claim, and the release walker waits for the link read port behind the
   head pop. Letting the walker go ahead of the pop, or a speculative release
   masked live until the claim, are the next steps.
-- The multicast unit test `ingress_buffer_mcast_p4` fails on its checker
-  `orphan_free_first` since its stimulus draws fanout bits of ports that are
-  down: a head that left unclaimed is not freed before the next head of its
-  class leaves unclaimed. The cause is not traced.
 - With the queue-proportional starter, the single cells of one input for
   three outputs leave 4.09 cycles apart on average at 32 ports (worst
   22.75), above the limit of 4 in `review_three_single_cells_qps`.
