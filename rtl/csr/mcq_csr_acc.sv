@@ -107,7 +107,8 @@ module mcq_csr_acc
             .count    (count)
         );
 
-        assign group_value[c][k] = VALUE_W'(count);
+        // The flush accumulators set the group width
+        assign group_value[c][k] = count;
       end else begin : g_count
         logic             hit;
         logic [ACC_W-1:0] count;
