@@ -438,7 +438,7 @@ Clearing ``PORT_CTRL.ENABLE`` of port ``p`` starts the disable sequence of
      - What happens
      - Length
    * - 1
-     - ``port_up`` of ``p`` falls two cycles after the write completes. From
+     - ``port_up`` of ``p`` falls three cycles after the write completes. From
        then on cells that start at input ``p`` are dropped as
        ``DISABLED_DROPS``, cells for output ``p`` that start at other inputs
        are dropped as ``NODEST_DROPS``, and no new matching takes ``p`` as an

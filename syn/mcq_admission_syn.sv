@@ -10,6 +10,7 @@ module mcq_admission_syn
     input class_cfg_t  [NUM_CLASSES-1:0] cfg_cls,
     input port_cfg_t   [  NUM_PORTS-1:0] cfg_port,
     input port_mask_t                    cfg_port_up,
+    input port_mask_t                    cfg_port_up_next,
 
     input logic                    cell_beat_valid,
     input logic                    cell_beat_sop,
@@ -54,6 +55,7 @@ module mcq_admission_syn
   assign cfg.cls                   = cfg_cls;
   assign cfg.port                  = cfg_port;
   assign cfg.port_up               = cfg_port_up;
+  assign cfg.port_up_next          = cfg_port_up_next;
 
   assign rx_cell.beat_valid        = cell_beat_valid;
   assign rx_cell.beat_sop          = cell_beat_sop;

@@ -23,6 +23,7 @@ module mcq_csr_syn
     output class_cfg_t  [NUM_CLASSES-1:0] cfg_cls,
     output port_cfg_t   [  NUM_PORTS-1:0] cfg_port,
     output port_mask_t                    cfg_port_up,
+    output port_mask_t                    cfg_port_up_next,
 
     input ingress_events_t   [NUM_PORTS-1:0] events_ingress,
     input admission_events_t [NUM_PORTS-1:0] events_admission,
@@ -39,10 +40,11 @@ module mcq_csr_syn
   mcq_event_if events[NUM_PORTS] ();
   mcq_flush_if flush[NUM_PORTS] ();
 
-  assign cfg_glb     = cfg.glb;
-  assign cfg_cls     = cfg.cls;
-  assign cfg_port    = cfg.port;
-  assign cfg_port_up = cfg.port_up;
+  assign cfg_glb          = cfg.glb;
+  assign cfg_cls          = cfg.cls;
+  assign cfg_port         = cfg.port;
+  assign cfg_port_up      = cfg.port_up;
+  assign cfg_port_up_next = cfg.port_up_next;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     assign events[p].ingress    = events_ingress[p];

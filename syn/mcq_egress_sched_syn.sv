@@ -11,6 +11,7 @@ module mcq_egress_sched_syn
     input class_cfg_t  [NUM_CLASSES-1:0] cfg_cls,
     input port_cfg_t   [  NUM_PORTS-1:0] cfg_port,
     input port_mask_t                    cfg_port_up,
+    input port_mask_t                    cfg_port_up_next,
 
     input  class_mask_t              cell_avail,
     input  logic                     read_ready,
@@ -38,23 +39,24 @@ module mcq_egress_sched_syn
   mcq_oq_egress_if oq ();
   mcq_event_if events ();
 
-  assign cfg.glb        = cfg_glb;
-  assign cfg.cls        = cfg_cls;
-  assign cfg.port       = cfg_port;
-  assign cfg.port_up    = cfg_port_up;
+  assign cfg.glb          = cfg_glb;
+  assign cfg.cls          = cfg_cls;
+  assign cfg.port         = cfg_port;
+  assign cfg.port_up      = cfg_port_up;
+  assign cfg.port_up_next = cfg_port_up_next;
 
-  assign oq.cell_avail  = cell_avail;
-  assign oq.read_ready  = read_ready;
-  assign read_valid     = oq.read_valid;
-  assign read_class     = oq.read_class;
-  assign oq.beat_valid  = beat_valid;
-  assign oq.beat_sop    = beat_sop;
-  assign oq.beat_eop    = beat_eop;
-  assign oq.beat_data   = beat_data;
-  assign oq.beat_class  = beat_class;
-  assign oq.cell_poison = cell_poison;
+  assign oq.cell_avail    = cell_avail;
+  assign oq.read_ready    = read_ready;
+  assign read_valid       = oq.read_valid;
+  assign read_class       = oq.read_class;
+  assign oq.beat_valid    = beat_valid;
+  assign oq.beat_sop      = beat_sop;
+  assign oq.beat_eop      = beat_eop;
+  assign oq.beat_data     = beat_data;
+  assign oq.beat_class    = beat_class;
+  assign oq.cell_poison   = cell_poison;
 
-  assign events_egress  = events.egress;
+  assign events_egress    = events.egress;
 
   mcq_egress_sched u_egress_sched (
       .clk            (clk),

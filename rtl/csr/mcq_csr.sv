@@ -63,6 +63,7 @@ module mcq_csr
   class_cfg_t        [NUM_CLASSES-1:0] cls;
   port_cfg_t         [  NUM_PORTS-1:0] port;
   port_mask_t                          port_up;
+  port_mask_t                          port_up_next;
   port_mask_t                          port_down;
   port_mask_t                          flush_request;
   port_mask_t                          flush_all_done;
@@ -267,6 +268,7 @@ module mcq_csr
         .flush_all_done  (flush_all_done[p]),
         .flush_any_done  (flush_any_done[p]),
         .port_up         (port_up[p]),
+        .port_up_next    (port_up_next[p]),
         .flush_request   (flush_request[p]),
         .port_down       (port_down[p])
     );
@@ -277,5 +279,6 @@ module mcq_csr
   assign cfg.cls = cls;
   assign cfg.port = port;
   assign cfg.port_up = port_up;
+  assign cfg.port_up_next = port_up_next;
 
 endmodule

@@ -17,6 +17,7 @@ bind mcq_csr mcq_csr_chk u_csr_chk (
     .irq       (irq),
     .port          (port),
     .port_up       (port_up),
+    .port_up_next  (port_up_next),
     .port_down     (port_down),
     .flush_request (flush_request),
     .flush_any_done(flush_any_done)

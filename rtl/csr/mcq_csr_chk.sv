@@ -22,6 +22,7 @@ module mcq_csr_chk
 
     input port_cfg_t  [NUM_PORTS-1:0] port,
     input port_mask_t                 port_up,
+    input port_mask_t                 port_up_next,
     input port_mask_t                 port_down,
     input port_mask_t                 flush_request,
     input port_mask_t                 flush_any_done
@@ -80,8 +81,17 @@ module mcq_csr_chk
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     up_only_when_enabled_and_running :
     assert property (@(posedge clk) disable iff (!csr_rst_n)
-        !port[p].enable || !core_rst_n |=> !port_up[p])
+        !port[p].enable || !core_rst_n |=> !port_up_next[p])
     else $error("mcq_csr: port_up of port %0d high while disabled or in core reset", p);
+
+    up_cleared_by_core_reset :
+    assert property (@(posedge clk) !core_rst_n |=> !port_up[p])
+    else $error("mcq_csr: port_up of port %0d high after a core reset cycle", p);
+
+    // The units register their pins with port_up_next
+    up_follows_next :
+    assert property (@(posedge clk) core_rst_n |=> port_up[p] == $past(port_up_next[p]))
+    else $error("mcq_csr: port_up of port %0d differs from port_up_next of the cycle before", p);
 
     // Disable sequence
     flush_only_while_down :
@@ -91,7 +101,7 @@ module mcq_csr_chk
 
     up_only_from_down :
     assert property (@(posedge clk) disable iff (!csr_rst_n) $rose(
-        port_up[p]
+        port_up_next[p]
     ) |-> $past(
         port_down[p]
     ))

@@ -1,8 +1,8 @@
 // Operational state of one port, which drives its port_up and its flush
 //
-// A disable lowers port_up at once, waits FLUSH_DRAIN_CYCLES for matchings in
-// flight to land, then holds the flush request until every unit reports done
-// and waits for the done bits to fall again. port_up rises only from PORT_DOWN,
+// A disable lowers port_up at once, waits FLUSH_DRAIN_CYCLES after its fall for
+// matchings in flight to land, then holds the flush request until every unit
+// reports done and waits for the done bits to fall again. port_up rises only from PORT_DOWN,
 // once the port is enabled, the core is out of reset and the port has been down
 // for PORT_UP_MIN cycles. A core reset empties every queue itself, so it
 // abandons the sequence and goes straight to PORT_DOWN. The register reset
@@ -23,6 +23,7 @@ module mcq_csr_port_state
     input logic flush_any_done,
 
     output logic port_up,
+    output logic port_up_next,
     output logic flush_request,
     output logic port_down
 );
@@ -42,12 +43,14 @@ module mcq_csr_port_state
 
   localparam logic [UP_MIN_W-1:0] DOWN_CYCLES_MAX = '1;
   localparam int unsigned DRAIN_W = $clog2(FLUSH_DRAIN_CYCLES + 1);
-  localparam logic [DRAIN_W-1:0] DRAIN_LAST = DRAIN_W'(FLUSH_DRAIN_CYCLES - 1);
+  // port_up trails the state by a cycle, so the drain runs one cycle longer
+  localparam logic [DRAIN_W-1:0] DRAIN_LAST = DRAIN_W'(FLUSH_DRAIN_CYCLES);
 
   port_state_e                state;
   logic        [UP_MIN_W-1:0] down_cycles;
   logic        [ DRAIN_W-1:0] drain_cycles;
   logic                       may_run;
+  logic                       port_up_q;
 
   assign may_run = enable && core_rst_n;
 
@@ -111,7 +114,20 @@ module mcq_csr_port_state
     end
   end
 
-  assign port_up = state[UP_BIT];
+  // port_up is the state delayed by one cycle, so that the units can register
+  // their pins gated by port_up_next. A core reset clears it at once, together
+  // with the units, so the two always agree where the units are out of reset.
+  // The register reset alone reaches it through the state a cycle later.
+  always_ff @(posedge clk) begin
+    if (!core_rst_n) begin
+      port_up_q <= 1'b0;
+    end else begin
+      port_up_q <= state[UP_BIT];
+    end
+  end
+
+  assign port_up = port_up_q;
+  assign port_up_next = state[UP_BIT];
   assign flush_request = state[FLUSH_BIT];
   assign port_down = state[DOWN_BIT];
 

@@ -10,6 +10,10 @@ interface mcq_cfg_if;
   // port_up served
   port_mask_t                     port_up;
 
-  modport csr(output glb, output cls, output port, output port_up);
-  modport unit(input glb, input cls, input port, input port_up);
+  // The value port_up takes on the next edge, so that a unit can register an
+  // output gated by port_up
+  port_mask_t                     port_up_next;
+
+  modport csr(output glb, output cls, output port, output port_up, output port_up_next);
+  modport unit(input glb, input cls, input port, input port_up, input port_up_next);
 endinterface

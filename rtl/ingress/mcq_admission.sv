@@ -42,6 +42,7 @@ module mcq_admission
   endfunction
 
   logic                               port_up;
+  logic                               port_up_next;
   logic                               port_up_prev;
   logic                               port_rise;
   logic                               epoch;
@@ -133,10 +134,10 @@ module mcq_admission
   logic        [NUM_CLASSES-1:0]      credit_sent;
   logic                               credit_any;
   class_t                             credit_pick;
-  logic                               credit_out;
 
   // Port state
-  assign port_up   = cfg.port_up[port_id];
+  assign port_up = cfg.port_up[port_id];
+  assign port_up_next = cfg.port_up_next[port_id];
   assign port_rise = port_up && !port_up_prev;
 
   always_ff @(posedge clk) begin
@@ -402,13 +403,14 @@ module mcq_admission
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending    <= '0;
-      credit_out <= 1'b0;
+      rx_credit_valid <= 1'b0;
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         pending[c] <= port_up ? pending[c] + advertise[c] + pending_t'(credit_in[c])
             - pending_t'(credit_sent[c]) : '0;
       end
-      credit_out <= port_up && credit_any;
+      // A credit is never shown in a cycle where port_up is low
+      rx_credit_valid <= port_up && port_up_next && credit_any;
     end
   end
 
@@ -419,9 +421,6 @@ module mcq_admission
       rx_credit_vc <= credit_pick;
     end
   end
-
-  // A credit is never shown in the cycle port_up falls
-  assign rx_credit_valid = credit_out && port_up;
 
   // Events
   always_ff @(posedge clk) begin

@@ -33,6 +33,7 @@ module mcq_egress_sched
 
   // Port state
   logic port_up;
+  logic port_up_next;
   logic port_up_seen;
   logic port_rise;
 
@@ -84,15 +85,11 @@ module mcq_egress_sched
   // Transmit
   logic first_beat;
   logic refund;
+  logic cell_keep;
   logic cell_dropping;
-  logic tx_valid_q;
-  logic tx_sop_q;
-  logic tx_eop_q;
-  logic sop_cut;
-  logic tx_cut;
   logic unused_phase;
 
-  // Events of the first beat, before the cut
+  // Events of the first beat
   logic first_tx_cell;
   logic first_poison_drop;
   logic first_flush_drop;
@@ -102,6 +99,7 @@ module mcq_egress_sched
 
   // Port state
   assign port_up = cfg.port_up[port_id];
+  assign port_up_next = cfg.port_up_next[port_id];
   assign port_rise = port_up && !port_up_seen;
 
   always_ff @(posedge clk) begin
@@ -309,25 +307,29 @@ module mcq_egress_sched
   end
 
   // Transmit. A poisoned cell is suppressed whole, and so is a cell whose
-  // first beat comes while the port is down, which counts as a flush drop.
+  // first beat would leave in a cycle where port_up is low. The first beat is
+  // on the pins a cycle after this decision, so we check port_up_next as well
+  // as port_up, which keeps the pins in flops.
+  assign cell_keep = port_up && port_up_next;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cell_dropping <= 1'b0;
     end else if (first_beat) begin
-      cell_dropping <= oq.cell_poison || !port_up;
+      cell_dropping <= oq.cell_poison || !cell_keep;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tx_valid_q <= 1'b0;
-      tx_sop_q   <= 1'b0;
-      tx_eop_q   <= 1'b0;
-      tx_vc      <= '0;
+      tx_valid <= 1'b0;
+      tx_sop   <= 1'b0;
+      tx_eop   <= 1'b0;
+      tx_vc    <= '0;
     end else begin
-      tx_valid_q <= oq.beat_valid && !(first_beat ? (oq.cell_poison || !port_up) : cell_dropping);
-      tx_sop_q   <= first_beat && !oq.cell_poison && port_up;
-      tx_eop_q   <= oq.beat_valid && oq.beat_eop && !cell_dropping;
+      tx_valid <= oq.beat_valid && !(first_beat ? (oq.cell_poison || !cell_keep) : cell_dropping);
+      tx_sop   <= first_beat && !oq.cell_poison && cell_keep;
+      tx_eop   <= oq.beat_valid && oq.beat_eop && !cell_dropping;
       if (oq.beat_valid) begin
         tx_vc <= oq.beat_class;
       end
@@ -340,24 +342,7 @@ module mcq_egress_sched
     end
   end
 
-  // Cut at the pins. port_up can fall on the edge that shows a first beat
-  // passed on the port_up of the cycle before, so we gate the start with the
-  // port_up of its own cycle and drop the rest of that cell as a flush drop.
-  assign sop_cut = tx_sop_q && !port_up;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tx_cut <= 1'b0;
-    end else if (tx_valid_q) begin
-      tx_cut <= (sop_cut || tx_cut) && !tx_eop_q;
-    end
-  end
-
-  assign tx_valid = tx_valid_q && !sop_cut && !tx_cut;
-  assign tx_sop   = tx_sop_q && port_up;
-  assign tx_eop   = tx_eop_q && !sop_cut && !tx_cut;
-
-  // Events, one cycle after the pins so that a cut cell counts as a flush drop
+  // Events, one cycle after the pins
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       first_tx_cell     <= 1'b0;
@@ -365,9 +350,9 @@ module mcq_egress_sched
       first_flush_drop  <= 1'b0;
       first_class       <= '0;
     end else begin
-      first_tx_cell     <= first_beat && !oq.cell_poison && port_up;
+      first_tx_cell     <= first_beat && !oq.cell_poison && cell_keep;
       first_poison_drop <= first_beat && oq.cell_poison;
-      first_flush_drop  <= first_beat && !oq.cell_poison && !port_up;
+      first_flush_drop  <= first_beat && !oq.cell_poison && !cell_keep;
       first_class       <= oq.beat_class;
     end
   end
@@ -376,11 +361,11 @@ module mcq_egress_sched
     if (!rst_n) begin
       events.egress <= '0;
     end else begin
-      events.egress.tx_cell <= first_tx_cell && port_up;
+      events.egress.tx_cell <= first_tx_cell;
       events.egress.tx_class <= first_class;
       events.egress.poison_drop <= first_poison_drop;
       events.egress.credit_err <= (credit_error != '0);
-      events.egress.flush_drop <= first_flush_drop || (first_tx_cell && !port_up);
+      events.egress.flush_drop <= first_flush_drop;
     end
   end
 

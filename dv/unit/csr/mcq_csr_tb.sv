@@ -114,6 +114,7 @@ module mcq_csr_tb;
   logic                               model_overcommit;
   logic                               prev_overcommit;
   logic              [ NUM_PORTS-1:0] model_up;
+  logic              [ NUM_PORTS-1:0] model_up_next;
   logic              [ NUM_PORTS-1:0] prev_up;
   int unsigned                        model_down           [NUM_PORTS];
   port_state_e                        model_state          [NUM_PORTS];
@@ -484,6 +485,9 @@ module mcq_csr_tb;
           if (cfg.port_up !== model_up) begin
             fail($sformatf("port_up 0x%0h, expected 0x%0h", cfg.port_up, model_up));
           end
+          if (cfg.port_up_next !== model_up_next) begin
+            fail($sformatf("port_up_next 0x%0h, expected 0x%0h", cfg.port_up_next, model_up_next));
+          end
           for (int p = 0; p < NUM_PORTS; p++) begin
             if (seen_request[p] !== model_request) begin
               fail($sformatf("flush request 0x%0h at port %0d, expected 0x%0h", seen_request[p], p,
@@ -524,7 +528,9 @@ module mcq_csr_tb;
           model_status     = '0;
           model_irq        = 1'b0;
           model_overcommit = 1'b0;
-          model_up         = '0;
+          // port_up trails the state by a cycle and only the core reset clears it
+          model_up         = core_rst_n ? model_up_next : '0;
+          model_up_next    = '0;
           model_request    = '0;
           model_disabled   = '0;
           done_all_q       = '0;
@@ -557,6 +563,7 @@ module mcq_csr_tb;
           model_overcommit = overcommit_now;
 
           // Port state
+          model_up = core_rst_n ? model_up_next : '0;
           up_min = reg_of(ADDR_PORT_UP_MIN) [15:0];
           for (int p = 0; p < NUM_PORTS; p++) begin
             logic may_run;
@@ -594,7 +601,7 @@ module mcq_csr_tb;
                 end
                 PORT_DRAIN: begin
                   model_drain[p]++;
-                  if (model_drain[p] == FLUSH_DRAIN_CYCLES) model_state[p] = PORT_FLUSH;
+                  if (model_drain[p] == FLUSH_DRAIN_CYCLES + 1) model_state[p] = PORT_FLUSH;
                 end
                 PORT_FLUSH: begin
                   if (done_all_q[p]) begin
@@ -606,8 +613,8 @@ module mcq_csr_tb;
                 default: ;
               endcase
             end
-            if (model_state[p] == PORT_UP && !model_up[p]) seen_port_rise++;
-            model_up[p]       = (model_state[p] == PORT_UP);
+            if (model_state[p] == PORT_UP && !model_up_next[p]) seen_port_rise++;
+            model_up_next[p]  = (model_state[p] == PORT_UP);
             model_request[p]  = (model_state[p] == PORT_FLUSH);
             model_disabled[p] = (model_state[p] == PORT_DOWN);
           end

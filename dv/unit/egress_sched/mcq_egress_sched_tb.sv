@@ -88,6 +88,7 @@ module mcq_egress_sched_tb;
   longint unsigned watchdog;
   bit failed;
   bit port_up;
+  bit port_up_ahead;
 
   // Traffic knobs
   int unsigned arrival_permille[NUM_CLASSES];
@@ -580,9 +581,17 @@ module mcq_egress_sched_tb;
     end
   end
 
+  // port_up follows the value set a cycle before, which the unit sees early
+  // as port_up_next, as the CSR drives them
+  always @(posedge clk) begin
+    port_up <= port_up_ahead;
+  end
+
   always_comb begin
     cfg.port_up = '0;
     cfg.port_up[port_id] = port_up;
+    cfg.port_up_next = '0;
+    cfg.port_up_next[port_id] = port_up_ahead;
   end
 
   task automatic run(int unsigned cycles);
@@ -591,7 +600,7 @@ module mcq_egress_sched_tb;
 
   task automatic set_port_up(bit up);
     @(posedge clk);
-    port_up <= up;
+    port_up_ahead <= up;
   endtask
 
   task automatic base_config();
