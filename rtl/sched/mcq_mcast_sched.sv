@@ -65,6 +65,10 @@ module mcq_mcast_sched
   // Grants, [output][input], and claims, [input][output]
   port_mask_t  [   NUM_PORTS-1:0]                   early_grant;
   port_mask_t  [   NUM_PORTS-1:0]                   late_grant;
+  port_mask_t  [   NUM_PORTS-1:0]                   early_pick;
+  port_mask_t  [   NUM_PORTS-1:0]                   late_pick;
+  port_mask_t                                       early_take;
+  port_mask_t                                       late_take;
   port_mask_t  [   NUM_PORTS-1:0]                   early_claim;
   port_mask_t  [   NUM_PORTS-1:0]                   late_claim;
 
@@ -284,10 +288,14 @@ module mcq_mcast_sched
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
     port_mask_t early_request;
     port_mask_t late_request;
+    port_t      early_src;
+    class_t     early_class;
+    port_t      late_src;
+    class_t     late_class_picked;
 
     for (genvar i = 0; i < NUM_PORTS; i++) begin : g_request
-      assign early_request[i] = mcast.early_valid && early_candidate[i][j];
-      assign late_request[i]  = mcast.late_valid && mcast.late_out_free[j] && late_candidate[i][j];
+      assign early_request[i] = early_candidate[i][j];
+      assign late_request[i]  = late_candidate[i][j];
     end
 
     mcq_mcast_sched_grant u_grant (
@@ -300,31 +308,41 @@ module mcq_mcast_sched
         .early_level    (offer_level),
         .unicast_request(mcast.early_uc_request[j]),
         .unicast_level  (mcast.early_uc_level[j]),
+        .early_take     (early_take[j]),
+        .early_pick     (early_pick[j]),
         .early_grant    (early_grant[j]),
+        .late_valid     (mcast.late_valid && mcast.late_out_free[j]),
         .late_request   (late_request),
         .late_level     (late_level),
+        .late_take      (late_take[j]),
+        .late_pick      (late_pick[j]),
         .late_grant     (late_grant[j])
     );
 
+    // Source and class of the pick, gated by the take last
     always_comb begin
-      mcast.early_out_src[j]   = '0;
-      mcast.early_out_class[j] = '0;
-      mcast.late_out_src[j]    = '0;
-      mcast.late_out_class[j]  = '0;
+      early_src         = '0;
+      early_class       = '0;
+      late_src          = '0;
+      late_class_picked = '0;
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-        if (early_grant[j][i]) begin
-          mcast.early_out_src[j]   = mcast.early_out_src[j] | port_t'(i);
-          mcast.early_out_class[j] = mcast.early_out_class[j] | offer_class[i];
+        if (early_pick[j][i]) begin
+          early_src   = early_src | port_t'(i);
+          early_class = early_class | offer_class[i];
         end
-        if (late_grant[j][i]) begin
-          mcast.late_out_src[j]   = mcast.late_out_src[j] | port_t'(i);
-          mcast.late_out_class[j] = mcast.late_out_class[j] | late_class[i];
+        if (late_pick[j][i]) begin
+          late_src          = late_src | port_t'(i);
+          late_class_picked = late_class_picked | late_class[i];
         end
       end
     end
 
-    assign mcast.early_out_claim[j] = early_grant[j] != '0;
-    assign mcast.late_out_claim[j]  = late_grant[j] != '0;
+    assign mcast.early_out_src[j]   = early_take[j] ? early_src : '0;
+    assign mcast.early_out_class[j] = early_take[j] ? early_class : '0;
+    assign mcast.late_out_src[j]    = late_take[j] ? late_src : '0;
+    assign mcast.late_out_class[j]  = late_take[j] ? late_class_picked : '0;
+    assign mcast.early_out_claim[j] = early_take[j];
+    assign mcast.late_out_claim[j]  = late_take[j];
   end
 
   // Shared pointers. When several heads of one level leave together, the

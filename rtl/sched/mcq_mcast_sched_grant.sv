@@ -4,6 +4,8 @@
 // output, or one of equal level wins the weighted turn. Out of every
 // weight + 1 contested matchings multicast takes weight, in strict rotation.
 // The late fill picks the same way among the candidates of a free output.
+// The engine's valid, unicast and free-output bits act on the whole row, so
+// they gate the pick after the arbiter and keep its path short.
 module mcq_mcast_sched_grant
   import mcq_pkg::*;
 #(
@@ -21,11 +23,16 @@ module mcq_mcast_sched_grant
     input  level_t     [NUM_PORTS-1:0] early_level,
     input  logic                       unicast_request,
     input  level_t                     unicast_level,
+    output logic                       early_take,
+    output port_mask_t                 early_pick,
     output port_mask_t                 early_grant,
 
     // Late fill
+    input  logic                       late_valid,
     input  port_mask_t                 late_request,
     input  level_t     [NUM_PORTS-1:0] late_level,
+    output logic                       late_take,
+    output port_mask_t                 late_pick,
     output port_mask_t                 late_grant
 );
 
@@ -37,6 +44,7 @@ module mcq_mcast_sched_grant
   logic       [WEIGHT_W-1:0] turn;
   level_t                    late_top;
   port_mask_t                late_filtered;
+  logic                      late_any;
 
   mcq_mcast_sched_filter u_early_filter (
       .request (early_request),
@@ -62,10 +70,13 @@ module mcq_mcast_sched_grant
   mcq_rr_pick #(
       .N(NUM_PORTS)
   ) u_early_pick (
-      .req  (unicast_wins ? '0 : early_filtered),
+      .req  (early_filtered),
       .ptr  (pointer[early_top]),
-      .grant(early_grant)
+      .grant(early_pick)
   );
+
+  assign early_take  = early_valid && early_any && !unicast_wins;
+  assign early_grant = early_take ? early_pick : '0;
 
   mcq_mcast_sched_filter u_late_filter (
       .request (late_request),
@@ -79,7 +90,11 @@ module mcq_mcast_sched_grant
   ) u_late_pick (
       .req  (late_filtered),
       .ptr  (pointer[late_top]),
-      .grant(late_grant)
+      .grant(late_pick)
   );
+
+  assign late_any   = late_filtered != '0;
+  assign late_take  = late_valid && late_any;
+  assign late_grant = late_take ? late_pick : '0;
 
 endmodule
