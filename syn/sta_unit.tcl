@@ -131,27 +131,17 @@ foreach name [lsort $buses] {
     set ports [get_ports "$name\\\[*\\\]"]
   }
   set direction [get_property [lindex $ports 0] direction]
-  # Ports that reach no flop and no output still report a slack, so we take
-  # the worst port that has a timing path
-  set ranked {}
-  foreach port $ports {
-    set slack [get_property $port slack_max]
-    if {$slack ne "" && abs($slack) < 1e20} {
-      lappend ranked [list $slack $port]
-    }
+  # One search per bus: the worst path from or to any of its ports. Ports
+  # that reach no flop and no output have no path and do not count. A query
+  # per port did not finish in 40 minutes on the 32-port crossbar.
+  if {$direction eq "input"} {
+    set paths [find_timing_paths -from $ports -path_delay max -group_path_count 1]
+  } else {
+    set paths [find_timing_paths -to $ports -path_delay max -group_path_count 1]
   }
   set bus_slack {}
-  foreach entry [lsort -real -index 0 $ranked] {
-    set port [lindex $entry 1]
-    if {$direction eq "input"} {
-      set paths [find_timing_paths -from $port -path_delay max -group_path_count 1]
-    } else {
-      set paths [find_timing_paths -to $port -path_delay max -group_path_count 1]
-    }
-    if {[llength $paths] > 0} {
-      set bus_slack [lindex $entry 0]
-      break
-    }
+  if {[llength $paths] > 0} {
+    set bus_slack [get_property [lindex $paths 0] slack]
   }
   if {$bus_slack eq ""} {
     puts $boundary [format "%-28s %-6s %10s %s" $name $direction - unconstrained]
