@@ -174,14 +174,19 @@ the links with logic on both sides, with their figures.
 The 32-port figures (`make synth`) are from the last full-size runs. The
 input-buffer row predates the multicast and order logic, the output-queue and
 CSR rows predate the port-disable flush, and the engine and request
-aggregation rows predate this release's scheduler changes. The crossbar and
-the multicast scheduler have no 32-port figure.
+aggregation rows predate this release's scheduler changes. The crossbar row
+is from this release, read from its timing report: the run was stopped in its
+per-port boundary report after about 40 minutes, so `make synth` has no
+summary line for it, and the boundary report now takes one search per bus.
+Its OpenSTA run held 1.2 GB when stopped. The multicast scheduler has no
+32-port figure.
 
 | Unit | Worst setup slack | Cells | Flops | RAM macros |
 | --- | --- | --- | --- | --- |
 | `mcq_ingress_port` | +1613 ps | 4,565 | 1,168 | 0 |
 | `mcq_admission` | +841 ps | 3,614 | 372 | 0 |
 | `mcq_ingress_buffer` | +759 ps | 90,701 | 12,824 | 72 |
+| `mcq_crossbar` | +1530 ps | 1,807,672 | 34,826 | 0 |
 | `mcq_output_queue` | +1094 ps | 47,269 | 7,047 | 12 |
 | `mcq_egress_sched` | +810 ps | 7,667 | 1,241 | 0 |
 | `mcq_csr` | +730 ps | 109,306 | 21,051 | 18 |
@@ -190,18 +195,20 @@ the multicast scheduler have no 32-port figure.
 
 The same flow on this release at 8 ports (`make synth SYNTH_PORTS=8`), which
 is not a substitute for the 32-port figures. The crossbar's figure is timed
-with its output multiplexer as a timing model (`syn/README.rst`).
+with its output multiplexer as a timing model (`syn/README.rst`). The
+admission, multicast, egress and CSR rows are after the registered port
+state and the late gating of the multicast grants.
 
 | Unit | Worst setup slack | Cells | Flops | RAM macros |
 | --- | --- | --- | --- | --- |
 | `mcq_ingress_port` | +1607 ps | 3,399 | 1,118 | 0 |
-| `mcq_admission` | +836 ps | 3,513 | 364 | 0 |
+| `mcq_admission` | +878 ps | 3,576 | 364 | 0 |
 | `mcq_ingress_buffer` | +653 ps | 73,677 | 9,096 | 72 |
-| `mcq_mcast_sched` | +242 ps | 33,503 | 4,223 | 0 |
+| `mcq_mcast_sched` | +427 ps | 33,231 | 4,223 | 0 |
 | `mcq_crossbar` | +1668 ps | 116,532 | 8,586 | 0 |
 | `mcq_output_queue` | +988 ps | 49,005 | 7,238 | 12 |
-| `mcq_egress_sched` | +907 ps | 7,017 | 1,249 | 0 |
-| `mcq_csr` | +742 ps | 34,254 | 6,995 | 6 |
+| `mcq_egress_sched` | +835 ps | 6,989 | 1,248 | 0 |
+| `mcq_csr` | +713 ps | 34,199 | 7,027 | 6 |
 
 CI runs the queue and throughput targets in shortened form only: two queue
 points (N = 8 at λ = 0.8 and N = 32 at λ = 0.9), the three throughput
