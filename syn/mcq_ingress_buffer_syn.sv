@@ -70,6 +70,10 @@ module mcq_ingress_buffer_syn
 
     output xbar_beat_t [1:0] readout_beat,
 
+    input  port_mask_t flush_request,
+    output port_mask_t flush_buffer_done,
+    output logic       reinit,
+
     output buffer_events_t events_buffer
 );
 
@@ -81,6 +85,7 @@ module mcq_ingress_buffer_syn
   mcq_mcast_head_if mcast_head ();
   mcq_beat_if readout ();
   mcq_event_if events ();
+  mcq_flush_if flush ();
 
   assign cfg.glb                   = cfg_glb;
   assign cfg.cls                   = cfg_cls;
@@ -145,6 +150,9 @@ module mcq_ingress_buffer_syn
 
   assign readout_beat              = readout.beat;
 
+  assign flush.request             = flush_request;
+  assign flush_buffer_done         = flush.buffer_done;
+
   assign events_buffer             = events.buffer;
 
   mcq_ingress_buffer u_ingress_buffer (
@@ -159,7 +167,9 @@ module mcq_ingress_buffer_syn
       .count     (count.buffer),
       .mcast_head(mcast_head.buffer),
       .readout   (readout.src),
-      .events    (events.buffer_unit)
+      .flush     (flush.buffer),
+      .events    (events.buffer_unit),
+      .reinit    (reinit)
   );
 
 endmodule
