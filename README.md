@@ -172,8 +172,8 @@ unit. `syn/README.rst` lists which unit ports are registered on each side and
 the links with logic on both sides, with their figures.
 
 The 32-port figures (`make synth`) are from the last full-size runs. The
-input-buffer row predates the multicast and order logic, the output-queue and
-CSR rows predate the port-disable flush, and the engine and request
+input-buffer row predates the multicast and order logic, the CSR row
+predates the port-disable flush, and the engine and request
 aggregation rows predate this release's scheduler changes. The crossbar row
 is from this release, read from its timing report: the run was stopped in its
 per-port boundary report after about 40 minutes, so `make synth` has no
@@ -187,7 +187,7 @@ Its OpenSTA run held 1.2 GB when stopped. The multicast scheduler has no
 | `mcq_admission` | +841 ps | 3,614 | 372 | 0 |
 | `mcq_ingress_buffer` | +759 ps | 90,701 | 12,824 | 72 |
 | `mcq_crossbar` | +1530 ps | 1,807,672 | 34,826 | 0 |
-| `mcq_output_queue` | +1094 ps | 47,269 | 7,047 | 12 |
+| `mcq_output_queue` | +967 ps (this release) | 49,127 | 7,238 | 12 |
 | `mcq_egress_sched` | +810 ps | 7,667 | 1,241 | 0 |
 | `mcq_csr` | +730 ps | 109,306 | 21,051 | 18 |
 | `mcq_match_engine` | +576 ps (before the live holds and the starter) | 502,681 | | |
