@@ -172,8 +172,7 @@ unit. `syn/README.rst` lists which unit ports are registered on each side and
 the links with logic on both sides, with their figures.
 
 The 32-port figures (`make synth`) are from the last full-size runs. The
-input-buffer row predates the multicast and order logic, the CSR row
-predates the port-disable flush, and the engine and request
+input-buffer row predates the multicast and order logic, and the engine and request
 aggregation rows predate this release's scheduler changes. The crossbar row
 is from this release, read from its timing report: the run was stopped in its
 per-port boundary report after about 40 minutes, so `make synth` has no
@@ -189,7 +188,7 @@ Its OpenSTA run held 1.2 GB when stopped. The multicast scheduler has no
 | `mcq_crossbar` | +1530 ps | 1,807,672 | 34,826 | 0 |
 | `mcq_output_queue` | +967 ps (this release) | 49,127 | 7,238 | 12 |
 | `mcq_egress_sched` | +810 ps | 7,667 | 1,241 | 0 |
-| `mcq_csr` | +730 ps | 109,306 | 21,051 | 18 |
+| `mcq_csr` | +722 ps (this release, 1.4 GB peak) | 138,853 | 27,121 | 18 |
 | `mcq_match_engine` | +576 ps (before the live holds and the starter) | 502,681 | | |
 | `mcq_request_agg` | +413 ps (before the live holds) | 832,629 | | |
 
@@ -203,7 +202,7 @@ state and the late gating of the multicast grants.
 | --- | --- | --- | --- | --- |
 | `mcq_ingress_port` | +1607 ps | 3,399 | 1,118 | 0 |
 | `mcq_admission` | +878 ps | 3,576 | 364 | 0 |
-| `mcq_ingress_buffer` | +653 ps | 73,677 | 9,096 | 72 |
+| `mcq_ingress_buffer` | +535 ps | 87,619 | 9,768 | 76 |
 | `mcq_mcast_sched` | +427 ps | 33,231 | 4,223 | 0 |
 | `mcq_crossbar` | +1668 ps | 116,532 | 8,586 | 0 |
 | `mcq_output_queue` | +988 ps | 49,005 | 7,238 | 12 |
