@@ -115,3 +115,9 @@ $(eval $(call mcq_top_test,perf_tput_uniform_short_qps,top32,+seed=perf_tput_uni
 $(eval $(call mcq_top_test,free_list_lossless,top8,+seed=free_list_lossless_8p))
 $(eval $(call mcq_top_test,free_list_lossless_return,top8,+seed=free_list_lossless_return_8p +stride=3 +rounds=2))
 $(eval $(call mcq_top_test,free_list_lossless_spread,top8,+seed=free_list_lossless_spread_8p +stride=3))
+
+# Review cases: full output queues under the queue-proportional starter, two multicast classes at one input, multicast through a nearly empty free list, a release coinciding with its claim
+$(eval $(call mcq_top_test,review_qps_full_oq,top8,+seed=review_qps_full_oq_8p +starter=qps))
+$(eval $(call mcq_top_test,review_mcast_two_classes,top8,+seed=review_mcast_two_classes_8p))
+$(eval $(call mcq_top_test,review_mcast_free_list,top8,+seed=review_mcast_free_list_8p))
+$(eval $(call mcq_top_test,mcast_claim_coincidence,top8,+seed=mcast_claim_coincidence_8p))

@@ -756,6 +756,7 @@ void test_one_cell_voq(Env& env, const TestArgs& args) {
     for (int t = 0; t < trials; ++t) {
         block_class(env, 2, true);
         env.run(8);
+        const size_t before = env.scoreboard.pending();
         for (int p = 0; p < env.ports; ++p) {
             std::vector<int> outs;
             while (outs.size() < 4) {
@@ -765,6 +766,8 @@ void test_one_cell_voq(Env& env, const TestArgs& args) {
             for (int o : outs) env.make_cell(p, o, 2);
         }
         env.run(200);
+        env.require(env.scoreboard.pending() == before + 4 * static_cast<size_t>(env.ports),
+                    "class 2 cells left while their class was held");
         block_class(env, 2, false);
         env.drain(20000, 300);
     }
@@ -1006,6 +1009,10 @@ void test_review_mcast_alternate(Env& env, const TestArgs& args);
 void test_mcast_lossless_backpressure(Env& env, const TestArgs& args);
 void test_mcast_weight(Env& env, const TestArgs& args);
 void test_free_list_lossless(Env& env, const TestArgs& args);
+void test_review_qps_full_oq(Env& env, const TestArgs& args);
+void test_review_mcast_two_classes(Env& env, const TestArgs& args);
+void test_review_mcast_free_list(Env& env, const TestArgs& args);
+void test_mcast_claim_coincidence(Env& env, const TestArgs& args);
 
 const TestEntry* find_test(const std::string& test) {
     static const std::vector<TestEntry> table = {
@@ -1047,6 +1054,10 @@ const TestEntry* find_test(const std::string& test) {
         {"mcast_lossless_backpressure", true, test_mcast_lossless_backpressure},
         {"mcast_weight", true, test_mcast_weight},
         {"free_list_lossless", true, test_free_list_lossless},
+        {"review_qps_full_oq", true, with_starter(test_review_qps_full_oq)},
+        {"review_mcast_two_classes", true, test_review_mcast_two_classes},
+        {"review_mcast_free_list", true, test_review_mcast_free_list},
+        {"mcast_claim_coincidence", true, test_mcast_claim_coincidence},
     };
     const TestEntry* best = nullptr;
     size_t best_length = 0;
