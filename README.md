@@ -155,6 +155,7 @@ minutes, so CI misses the two-hour limit on 2 cores (see Known issues).
 | Zero-load latency, last beat in to first beat out | at most 80 cycles | 38 to 44 cycles over all 1,024 pairs | `test` (`latency`, one pair in seven) and `perf` (`latency_all_pairs`) |
 | Mean total queue, uniform Bernoulli unicast, N = 4, 8, 16, 32 at λ = 0.5, 0.8, 0.9, 50,000 slots | at most 5Nλ/(2(1−λ)) and 5 × OQ | met at all 12 points, 0.89 to 1.11 × the OQ model (N = 32: 8.5, 46.8 and 117.2 cells against bounds of 80, 320 and 720), measured before the live holds and the multicast order mechanism were added | `perf` (`perf_queue_n*`) |
 | Mean total queue, N = 8, λ = 0.9, 50,000 slots on the 8-port build, round-robin and queue-proportional starter | at most 180 and 5 × OQ | 28.83 and 27.89 cells (1.03 and 1.00 × the OQ model fed the same arrivals) | `perf` (`perf_queue_p8_n8_l090`, `perf_queue_p8_n8_l090_qps`) |
+| Mean total queue, N = 4, λ = 0.8 and 0.9, 50,000 slots on the 8-port build, round-robin | at most 40 and 90, and 5 × OQ | 10.11 and 18.13 cells (2.02 and 1.48 × the OQ model) | `perf` (`perf_queue_p8_n4_l080`, `perf_queue_p8_n4_l090`) |
 | Mean total queue, N = 32, λ = 0.9, 2,000 slots, round-robin and queue-proportional starter | at most 720 and 5 × OQ | 115.87 and 117.08 cells (the OQ model fed the same arrivals gives 128.32 and 129.56) | `test` (`perf_queue_n32_l090_short`, `perf_queue_n32_l090_short_qps`) |
 | Mean total queue, N = 8, λ = 0.9, 2,000 slots, round-robin and queue-proportional starter | at most 180 and 5 × OQ | 28.29 and 27.74 cells (OQ model 27.67) | `test`-style runs of `perf_queue` at 8 ports |
 | Delivered throughput, λ = 0.95, 200,000 slots, uniform, diagonal and hot-spot | at least 99.5 %, no lossless drop | 100 % of about 6.08 million cells on each pattern after the drain, no lossless drop, measured before this release's scheduler changes | `perf` (`perf_tput_*`) |
