@@ -127,3 +127,8 @@ $(eval $(call mcq_top_test,stress_mcast_flush_outputs_8p,top8,+seed=stress_mcast
 $(eval $(call mcq_top_test,stress_mcast_flush_partial_8p,top8,+seed=stress_mcast_flush_partial_8p +partial=1 +outputs=1 +cells=2))
 $(eval $(call mcq_top_test,stress_edge_8p,top8,+seed=stress_edge_8p +span=6))
 $(eval $(call mcq_top_test,stress_all_8p,top8,+seed=stress_all_long_a +sched=1 +ecc=1 +resets=1 +backpressure=1 +cycles=3500))
+# Review cases: full output queues under the queue-proportional starter, two multicast classes at one input, multicast through a nearly empty free list, a release coinciding with its claim
+$(eval $(call mcq_top_test,review_qps_full_oq,top8,+seed=review_qps_full_oq_8p +starter=qps))
+$(eval $(call mcq_top_test,review_mcast_two_classes,top8,+seed=review_mcast_two_classes_8p))
+$(eval $(call mcq_top_test,review_mcast_free_list,top8,+seed=review_mcast_free_list_8p))
+$(eval $(call mcq_top_test,mcast_claim_coincidence,top8,+seed=mcast_claim_coincidence_8p))
