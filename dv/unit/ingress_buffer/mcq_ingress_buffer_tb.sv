@@ -557,7 +557,10 @@ module mcq_ingress_buffer_tb;
     port_mask_t mask;
     mask = '1;
     mask[PORT] = up;
+    // The CSR raises port_up_next a cycle ahead of port_up. We change both
+    // together, which only delays the first credit after a rise by a cycle.
     cfg.port_up <= mask;
+    cfg.port_up_next <= mask;
     if (up && !port_up) begin
       epoch++;
       // A first beat driven for the same cycle as the rise sees port_up high

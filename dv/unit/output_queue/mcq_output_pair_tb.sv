@@ -373,10 +373,12 @@ module mcq_output_pair_tb;
       cfg.cls[c] <= cls;
     end
     cfg.port_up <= '0;
+    cfg.port_up_next <= '0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     cfg.port_up[port_id] <= 1'b1;
+    cfg.port_up_next[port_id] <= 1'b1;
     repeat (4) @(posedge clk);
     traffic_on = 1'b1;
 
