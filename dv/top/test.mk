@@ -43,6 +43,8 @@ $(eval $(call mcq_top_test,framing_credits,top8,+seed=framing_credits +repeats=6
 $(eval $(call mcq_top_test,classes,top8,+seed=classes_dwrr_strict +window=8000))
 $(eval $(call mcq_top_test,pacing,top8,+seed=pacing_25_100_200))
 $(eval $(call mcq_top_test,resets,top32,+seed=resets_mid_traffic +cycles=2000))
+# About 760 CPU seconds, more than the default limit on a loaded machine
+resets_TIMEOUT := 2400
 $(eval $(call mcq_top_test,resets8,top8,+seed=resets8_mid_traffic))
 
 # Zero-load latency: one pair in seven at 32 ports here, every pair in make perf
@@ -127,6 +129,7 @@ $(eval $(call mcq_top_test,stress_mcast_flush_outputs_8p,top8,+seed=stress_mcast
 $(eval $(call mcq_top_test,stress_mcast_flush_partial_8p,top8,+seed=stress_mcast_flush_partial_8p +partial=1 +outputs=1 +cells=2))
 $(eval $(call mcq_top_test,stress_edge_8p,top8,+seed=stress_edge_8p +span=6))
 $(eval $(call mcq_top_test,stress_all_8p,top8,+seed=stress_all_long_a +sched=1 +ecc=1 +resets=1 +backpressure=1 +cycles=3500))
+$(eval $(call mcq_top_test,stress_all_flap_8p,top8,+seed=stress_all_sweep_c +sched=1 +ecc=1 +resets=1 +backpressure=1 +cycles=4500))
 # Review cases: full output queues under the queue-proportional starter, two multicast classes at one input, multicast through a nearly empty free list, a release coinciding with its claim
 $(eval $(call mcq_top_test,review_qps_full_oq,top8,+seed=review_qps_full_oq_8p +starter=qps))
 $(eval $(call mcq_top_test,review_mcast_two_classes,top8,+seed=review_mcast_two_classes_8p))
