@@ -287,21 +287,36 @@ in `dv/top/README.rst`.
 ## Known issues
 
 - A port disable reports `PORT_STATUS.DISABLED` 292 cycles after the write
-  in `port_disable_full8`, with 563 cells discarded (316 before the flush
-  count per class). The time was not broken down by step. The disabled
-  input's count takes at most 12 cycles, so we take the rest to be the drain
-  at the other inputs and the output queue's discard. The 32-port `port_disable_full` has not been run with the input-buffer flush,
-  the per-class flush count or the drain share.
+  in `port_disable_full8`, with 563 cells discarded. The time was not broken
+  down by step. The disabled input's count takes at most 12 cycles, so we
+  take the rest to be the drain at the other inputs and the output queue's
+  discard. While any port flushes, request aggregation withholds every
+  input's unicast requests from one snapshot in eight, so that a drain
+  always gets a free matching, which costs one matching in eight for all
+  unicast traffic during step 3 and not only for the inputs that drain. The
+  bound of about 16 cycles per drained cell is reasoned, not measured.
+- Two stress tests count one flush drop too many in one class:
+  `stress_disable_8p` (class 2, 91 against at most 90, when ports 3, 0, 6
+  and 4 are disabled together) and `stress_ecc_8p` (class 1, 74 against 73).
+  The per-port counts are each within their bounds, so the pins do not name
+  the cell. Suspects, reasoned and not traced: a multicast cell of a disabled
+  input counted both for a removed copy and by the input's clear, or a
+  multicast cell whose last copy was read out during the drain.
+- Cells queued before a disable of their output can leave that output after
+  the port comes back up (`stress_all_flap_8p`).
+  doc/interface.rst (Multicast) says that a copy for a port that went down stays
+  lost. We take these to be multicast cells that were behind the head of
+  their queue at the disable, because the scheduler removes a down port only
+  from heads, and by the time such a cell reaches the head the port is up
+  again. This is reasoned from the pins, not traced. The fix we intend keeps
+  a mark per class and output of the multicast cells queued at the disable
+  and removes the output from each of them at the head; it is not in this
+  release.
 - The input buffer still writes its banks in the cycle a beat is placed, so
   its worst path at 8 ports runs from the admission verdict to the bank
-  write enables. A version that registers the bank write, with the commit
-  one cycle after the write to keep enqueues on their phase parity, had
-  479 ps of slack at 8 ports, but it failed `ingress_buffer_random_p8` (a
-  schedulable count of 13 against 15 queued cells after the congested
-  phase), so it is not in the design. The synthesis wrapper of the input
-  buffer does not connect the buffer's flush port, so
-  `make synth-mcq_ingress_buffer` stops at elaboration. The slack above was
-  taken with the port connected in a copy of the wrapper.
+  write enables. A version that registers the bank write had 479 ps of
+  slack at 8 ports but failed `ingress_buffer_random_p8` (a schedulable count
+  of 13 against 15 queued cells), so it is not in the design.
 - Unicast and multicast cells alternating on one output reach 0.54 of the
   line rate (59.8 % of a 0.95 load delivered), against the review's target
   of the offered load (`review_mcast_alternate`). Two attempts were made
@@ -313,37 +328,33 @@ in `dv/top/README.rst`.
 - With the queue-proportional starter, the single cells of one input for
   three outputs leave 4.09 cycles apart on average at 32 ports (worst
   22.75), above the limit of 4 in `review_three_single_cells_qps`.
-  Round-robin gives 2.52 at 32 ports and the starter 2.50 at 8 ports.
-- The queue and throughput figures of `make perf` were measured before the
-  live holds, the starter and multicast were added, and have not been
-  measured again. The queue-proportional figure at N = 32 and λ = 0.9 is not
-  measured.
-- Timing at 32 ports is missing for the engine and request aggregation since
-  the live holds and the starter. The 32-port engine run has not finished
-  in over an hour, and request aggregation has not been run at 32 ports
-  with its rows timed as models (`syn/README.rst`). Request aggregation
-  takes about 1,000 cells per input-output pair (65,649 cells at 8 ports), so
-  about a million at 32 ports. A pair synthesized alone with parts removed
+  Round-robin gives 2.52 at 32 ports. It does not show at 16 ports (3.11
+  with the starter, 2.85 round-robin) or in the engine bench at 32 ports, and
+  the two tests draw different inputs and outputs from their seeds, so the
+  cause is not yet known.
+- The 32-port queue and throughput figures of `make perf` were measured
+  before the live holds, the starter and multicast were added and have not
+  been measured again: the 32-port model did not get built on the shared
+  machine. The queue-proportional figure at N = 32 and λ = 0.9 is not
+  measured. At N = 4 on the 8-port build the mean queue is 1.5 to 2 times
+  the OQ model's (both targets met), against 0.9 in the older 32-port
+  runs; the cause is not known.
+- 32-port timing is missing for the multicast scheduler, the input buffer
+  with its multicast, order, flush and quarantine logic (about 14,000 flops
+  per input, above the architecture's 8,000), and, for this release, the
+  egress, admission and ingress port. The match engine's 32-port run was
+  still mapping the queue-proportional starter after two hours. Request
+  aggregation takes about 1,000 cells per input-output pair (a 32-port row
+  has 32,041 cells, so about a million in all). A pair synthesized alone
   shows where they go: about 450 cells for the eight class counts, their
   snapshot registers and selection, about 210 for the class ranking, about
   335 for counting the matched holds of each class over eight slots, and
   about 170 for the clear test. Every class needs its own hold count for the
-  request rule to stay exact, so the unit stays large. The pairs now read
-  the holds without the slot valid bits, which the engine already applies.
-  That removes the worst path of the 8-port unit, a valid bit fanned out to
-  every pair (+349 ps, from a run whose wrapper left the flush input
-  unconnected), for +527 ps, and an 8-port row alone went from +491 ps and
-  8,011 cells to +527 ps and 8,090 cells. The crossbar, the multicast
-  scheduler and the input buffer with its flush, quarantine and order logic
-  (about 14,000 flops per input, above the architecture's 8,000) have 8-port
-  figures only, and the output queue and CSR have no 32-port figure with
-  the port-disable flush. Two links between units have logic on both sides (`syn/README.rst`): the
-  multicast scheduler passes the engine's registered request through its
-  grant logic (1,170 ps at 8 ports) and the engine takes the claims in the
-  same cycle, and the input buffer's free path into admission takes about
-  2,000 ps of the 2,353 ps period at 8 ports. `rx_credit_valid`, `tx_valid`,
-  `tx_sop` and `tx_eop` are gated with `port_up` after its flop in the CSR
-  (up to 508 ps in admission).
+  request rule to stay exact, so the unit stays large. Two links between
+  units still have logic on both sides (`syn/README.rst`): the engine's
+  `late_in_free` passes through the multicast scheduler's late fill (about
+  1 ns at 8 ports), and the input buffer's free path into admission
+  (`free_epoch` 1,089 ps at 8 ports against admission's 964 ps).
 - Formal (`make formal`): every proof is bounded. Matching validity and
   maximality (over the requests no older matching can take, with a free
   multicast scheduler) reach 19 cycles, which checks only the first two
