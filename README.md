@@ -200,17 +200,15 @@ Run back to back on the shared machine, 4,000 cycles took 4.9 CPU seconds
 with the old checkers and 1.3 to 1.4 with the new ones, a saving of about
 0.9 ms a cycle. Against the 32-port model's 9.5 ms a cycle (105 cycles per
 CPU second) that is under a tenth, so these two checkers are not the main
-cost at 32 ports. The 32-port model itself was not rebuilt after these
-changes, because the shared machine ran at a load average above 30 on 8
-cores and a 32-port build could not finish in the time available. Its new
-speed, and with it the new CI time, is therefore not measured. The 8-port
-model and its 51 tests were rerun (50 pass, and `review_mcast_alternate`
-fails as listed). Its tests took 765 CPU seconds against 794, a change within
-the noise of the shared machine. From the
-parts above we expect the 32-port tests to run roughly 15 to 20 % faster,
-which would take the 2-core figure from 157 to about 145 minutes for lint,
-elab and test, still well above the two hours with the mutants (see Known
-issues).
+cost at 32 ports. A full `.ci/run` of a clean clone after these changes
+took 3,818 s of wall time on 8 cores (lint, elab and test 3,246 s, mutants
+572 s) with a synthesis run beside it. Its 32-port tests took 115 CPU
+minutes against 124, with the 32-port reset test stopped by its time limit
+after 696 CPU seconds (its limit is now longer), and the 32-port C++ took
+69 CPU minutes. `.ci/times.py` schedules its lint, elab and test at about
+39 minutes on 8 quiet cores and 155 minutes on 2, and the mutant stage took
+2,493 CPU seconds, about 21 minutes on 2 cores, so CI on 2 cores comes to
+about 176 minutes against the limit of two hours (see Known issues).
 
 ## Measured results
 
@@ -374,17 +372,14 @@ in `dv/top/README.rst`.
   limit, so the ingress share stays out of CI. The starter's rows m031 to
   m043 are killed by the engine bench, except m036, whose line (a reset that
   had no effect) was taken out of the design.
-- CI time: the last full run scheduled lint, elab and test at about 39
-  minutes on 8 quiet cores against the aim of 15, and at about three hours on
-  2 cores including the mutants against the limit of two (Build and test).
-  The scheduler checkers and the run-time library were since made cheaper,
-  but the new time was not measured and is expected to stay above two hours
-  on 2 cores. The 32-port tests take 124 CPU minutes at about 105 cycles per
-  CPU second. A profile of the 32-port model is still needed to find the
-  rest of its cost. The next candidates are the per-VOQ scans of the ingress
-  order checker, which grow with the square of the port count, and the two
-  assertion-control calls per assertion and cycle. The 32-port model's
-  C++ takes 62 CPU minutes, about 8 minutes on 8 cores.
+- CI time: the last full run of a clean clone scheduled lint, elab and
+  test at about 39 minutes on 8 quiet cores against the aim of 15, and CI at
+  about 176 minutes on 2 cores including the mutants against the limit of
+  two hours (Build and test). The 32-port model costs most of it: 69 CPU
+  minutes of C++ and 115 CPU minutes of tests. A profile of the 32-port model is still needed to find where its
+  cycles go. The next candidates are the per-VOQ scans of the ingress order
+  checker, which grow with the square of the port count, and the two
+  assertion-control calls per assertion and cycle.
 - `make elab` reads the design at 16 and 4 ports. The 32-port run
   (`make elab-p32`) is not part of CI.
 - The bound checkers are not gated until the first reset has acted, so they
