@@ -236,8 +236,9 @@ unit. `syn/README.rst` lists which unit ports are registered on each side and
 the links with logic on both sides, with their figures.
 
 The 32-port figures (`make synth`) are from the last full-size runs. The
-input-buffer row predates the multicast and order logic, and the engine and request
-aggregation rows predate this release's scheduler changes. The crossbar row
+input-buffer row predates the multicast and order logic, and the engine row
+predates this release's scheduler changes. The request-aggregation row is
+read from its timing report, with the boundary report still running. The crossbar row
 is from this release, read from its timing report: the run was stopped in its
 per-port boundary report after about 40 minutes, so `make synth` has no
 summary line for it, and the boundary report now takes one search per bus.
@@ -254,7 +255,7 @@ Its OpenSTA run held 1.2 GB when stopped. The multicast scheduler has no
 | `mcq_egress_sched` | +810 ps | 7,667 | 1,241 | 0 |
 | `mcq_csr` | +722 ps (this release, 1.4 GB peak) | 138,853 | 27,121 | 18 |
 | `mcq_match_engine` | +576 ps (before the live holds and the starter) | 502,681 | | |
-| `mcq_request_agg` | +413 ps (before the live holds) | 832,629 | | |
+| `mcq_request_agg` | +442 ps (this release, rows timed as a Liberty model) | 1,028,145 | 57,475 | 0 |
 
 The same flow on this release at 8 ports (`make synth SYNTH_PORTS=8`), which
 is not a substitute for the 32-port figures. The crossbar's figure is timed
@@ -342,8 +343,8 @@ in `dv/top/README.rst`.
   per input, above the architecture's 8,000), and, for this release, the
   egress, admission and ingress port. The match engine's 32-port run was
   still mapping the queue-proportional starter after two hours. Request
-  aggregation takes about 1,000 cells per input-output pair (a 32-port row
-  has 32,041 cells, so about a million in all). A pair synthesized alone
+  aggregation meets 2.353 ns at 32 ports (+442 ps) but takes about 1,000
+  cells per input-output pair (1,028,145 in all, a row 32,041). A pair synthesized alone
   shows where they go: about 450 cells for the eight class counts, their
   snapshot registers and selection, about 210 for the class ranking, about
   335 for counting the matched holds of each class over eight slots, and
