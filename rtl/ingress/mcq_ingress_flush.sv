@@ -5,11 +5,12 @@
 // the even cycles that carry no unicast issue for this input, and count each
 // drained cell. Request aggregation leaves such a cycle in every few
 // matchings while a flush lasts. Outputs taken from multicast cells because
-// their port is down are counted here too, both those the ingress port strips from the fanout of an
-// arriving cell and those the multicast scheduler removes from a head. The
-// counts are kept per class and sent one class per cycle, each as a whole
-// count, so the count after a clear takes one cycle per class. A done bit
-// rises once its part is finished and every count has been sent.
+// their port is down are counted here too, both those the ingress port strips
+// from the fanout of an arriving cell and those the multicast scheduler
+// removes from a head. The counts are kept per class and sent one class per
+// cycle, each as a whole count, so the count after a clear takes one cycle
+// per class. A done bit rises once its part is finished and every count has
+// been sent.
 module mcq_ingress_flush
   import mcq_pkg::*;
   import mcq_ingress_buffer_pkg::*;
