@@ -21,6 +21,11 @@ interface mcq_mcast_head_if;
   // matching in flight has matched that input to j in class c.
   port_mask_t  [NUM_CLASSES-1:0] order_block;
   port_mask_t  [NUM_CLASSES-1:0] order_single;
+  // Output j of class c was disabled while multicast cells of the class that
+  // name j were queued, and not all of them have lost j yet. The scheduler
+  // removes j from a head under this mark as from a head whose port is down,
+  // so those copies stay lost after the port comes back.
+  port_mask_t  [NUM_CLASSES-1:0] order_stale;
 
   // Head of class advance_class leaves: its residue is fully claimed or came
   // out empty. Drops the queue's reference to the cell.
@@ -52,6 +57,7 @@ interface mcq_mcast_head_if;
       output head_fanout,
       output order_block,
       output order_single,
+      output order_stale,
       input advance_valid,
       input advance_class,
       input claim_valid,
@@ -70,6 +76,7 @@ interface mcq_mcast_head_if;
       input head_fanout,
       input order_block,
       input order_single,
+      input order_stale,
       output advance_valid,
       output advance_class,
       output claim_valid,

@@ -305,6 +305,7 @@ module mcq_ingress_buffer
       .drain_columns  (drain_columns),
       .order_block    (mcast_head.order_block),
       .order_single   (mcast_head.order_single),
+      .order_stale    (mcast_head.order_stale),
       .frozen         (quarantined[NUM_VOQ-1:0]),
       .sync_valid     (release_mcast),
       .sync_class     (release_queue[CLASS_W-1:0]),

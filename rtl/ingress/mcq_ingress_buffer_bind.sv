@@ -38,5 +38,21 @@ bind mcq_ingress_buffer mcq_ingress_buffer_chk u_ingress_buffer_chk (
     .beat              (readout.beat),
     .drain_valid       (drain_valid),
     .drain_free_valid  (drain_free_valid),
-    .readout_free_valid(readout_free_valid)
+    .readout_free_valid(readout_free_valid),
+    .update_voq        (u_queue.update_voq),
+    .enqueue_addr      (u_queue.e0.addr),
+    .dequeue_valid     (u_queue.s2_valid),
+    .dequeue_dead      (u_queue.s2_dead),
+    .dequeue_addr      (u_queue.s2_head),
+    .quarantined       (quarantined),
+    .head_valid        (mcast_head.head_valid),
+    .head_fanout       (mcast_head.head_fanout),
+    .advance_valid     (mcast_head.advance_valid),
+    .advance_class     (mcast_head.advance_class),
+    .claim_valid       (mcast_head.claim_valid),
+    .claim_class       (mcast_head.claim_class),
+    .claim_outputs     (mcast_head.claim_outputs),
+    .remove_valid      (mcast_head.remove_valid),
+    .remove_class      (mcast_head.remove_class),
+    .remove_outputs    (mcast_head.remove_outputs)
 );

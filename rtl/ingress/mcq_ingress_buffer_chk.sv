@@ -58,7 +58,28 @@ module mcq_ingress_buffer_chk
     // Disable flush
     input logic drain_valid,
     input logic drain_free_valid,
-    input logic readout_free_valid
+    input logic readout_free_valid,
+
+    // Order within a VOQ: unicast enqueues, the VOQ of a length update, and
+    // the head taken by a dequeue or drain one cycle after its update
+    input voq_t                      update_voq,
+    input ib_addr_t                  enqueue_addr,
+    input logic                      dequeue_valid,
+    input logic                      dequeue_dead,
+    input ib_addr_t                  dequeue_addr,
+    input logic     [NUM_QUEUES-1:0] quarantined,
+
+    // Multicast heads and what the scheduler takes from them
+    input class_mask_t                   head_valid,
+    input port_mask_t  [NUM_CLASSES-1:0] head_fanout,
+    input logic                          advance_valid,
+    input class_t                        advance_class,
+    input logic                          claim_valid,
+    input class_t                        claim_class,
+    input port_mask_t                    claim_outputs,
+    input logic                          remove_valid,
+    input class_t                        remove_class,
+    input port_mask_t                    remove_outputs
 );
 
   // Reference: every address handed out and not yet returned
@@ -211,17 +232,108 @@ module mcq_ingress_buffer_chk
   // A drain takes only an issue cycle without a unicast issue for this input,
   // and its free never meets a read-out's
   drain_in_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      drain_valid |-> !phase[0] && !issue_here)
+  assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> !phase[0] && !issue_here)
   else $error("mcq_ingress_buffer %0d: drain beside a unicast issue", port_id);
 
   drain_free_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(drain_free_valid && readout_free_valid))
   else $error("mcq_ingress_buffer %0d: drain free beside a read-out free", port_id);
 
+  // A head whose every output has been claimed or removed leaves within
+  // one cycle per class, whether or not its input is still up. Otherwise the
+  // clear of a disabled input counts it as a discarded cell although no copy
+  // of it is lost there. We mirror each head's residue from the claims and
+  // removals, and heads that no claim or removal has touched are left out
+  // because a model scheduler may hold those back.
+  class_mask_t                        head_seen;
+  port_mask_t  [NUM_CLASSES-1:0]      head_left;
+  class_mask_t                        head_touched;
+  logic        [NUM_CLASSES-1:0][3:0] spent_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_seen    <= '0;
+      head_touched <= '0;
+      spent_wait   <= '0;
+    end else begin
+      head_seen <= head_valid;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic       rise;
+        port_mask_t taken;
+        rise = head_valid[c] && !head_seen[c];
+        taken = ((claim_valid && (claim_class == class_t'(c))) ? claim_outputs : '0)
+            | ((remove_valid && (remove_class == class_t'(c))) ? remove_outputs : '0);
+        head_left[c]    <= (rise ? head_fanout[c] : head_left[c]) & ~taken;
+        head_touched[c] <= (head_touched[c] && !rise) || (taken != '0);
+        if (head_valid[c] && head_seen[c] && head_touched[c] && (head_left[c] == '0)
+            && !(advance_valid && (advance_class == class_t'(c)))) begin
+          if (spent_wait[c] != '1) begin
+            spent_wait[c] <= spent_wait[c] + 1'b1;
+          end
+        end else begin
+          spent_wait[c] <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_spent
+    spent_head_leaves :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(spent_wait[c]) < NUM_CLASSES)
+    else
+      $error(
+          "mcq_ingress_buffer %0d: class %0d head has every output taken and has not left",
+          port_id,
+          c
+      );
+  end
+
   // Commits only for cells with an address
   commit_allocated :
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> $past(write_valid))
   else $error("mcq_ingress_buffer %0d: commit without a write", port_id);
+
+  // Order within a VOQ, on one watched cell at a time: the unicast cell
+  // enqueued while the checker is idle is followed with the number of cells
+  // ahead of it, and the dequeue or drain that finds none ahead must take its
+  // address. A quarantine of the VOQ ends the watch, because it clears the
+  // length.
+  logic                      watching;
+  voq_t                      watch_voq;
+  ib_addr_t                  watch_addr;
+  logic     [IB_COUNT_W-1:0] watch_ahead;
+  logic                      watch_due;
+  logic                      watch_take;
+
+  assign watch_take = watching && dequeue_update && update_voq == watch_voq && watch_ahead == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watching  <= 1'b0;
+      watch_due <= 1'b0;
+    end else begin
+      watch_due <= watch_take;
+      if (!watching && enqueue_update) begin
+        watching    <= 1'b1;
+        watch_voq   <= update_voq;
+        watch_addr  <= enqueue_addr;
+        watch_ahead <= update_len;
+      end else if (watching) begin
+        if (watch_take || quarantined[queue_t'(watch_voq)]) begin
+          watching <= 1'b0;
+        end else if (dequeue_update && update_voq == watch_voq) begin
+          watch_ahead <= watch_ahead - 1'b1;
+        end
+      end
+    end
+  end
+
+  dequeue_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      watch_due |-> dequeue_valid && (dequeue_dead || dequeue_addr == watch_addr))
+  else
+    $error(
+        "mcq_ingress_buffer %0d: VOQ %0d took %0d out of order", port_id, watch_voq, dequeue_addr
+    );
 
 endmodule

@@ -64,6 +64,7 @@ module mcq_ingress_order
 
     output port_mask_t [NUM_CLASSES-1:0] order_block,
     output port_mask_t [NUM_CLASSES-1:0] order_single,
+    output port_mask_t [NUM_CLASSES-1:0] order_stale,
 
     // Quarantined VOQs hold no released cell and no frontier. The reclaim of
     // a multicast queue ends by counting every lost cell as claimed.
@@ -91,8 +92,10 @@ module mcq_ingress_order
   barrier_t [    NUM_VOQ-1:0] front_barrier;
   logic     [    NUM_VOQ-1:0] ready;
 
-  // VOQs drained by a port disable
+  // VOQs drained by a port disable, and the multicast count each drain saw
   logic     [    NUM_VOQ-1:0] draining;
+  logic     [    NUM_VOQ-1:0] stale;
+  barrier_t [    NUM_VOQ-1:0] stale_mark;
 
   // Enqueue decision
   logic                       enqueue_unicast;
@@ -276,6 +279,40 @@ module mcq_ingress_order
         front_addr[v]    <= link_next;
         front_barrier[v] <= link_fields[BARRIER_W-1:0];
       end
+    end
+  end
+
+  // Multicast cells queued when their output is disabled lose that copy for
+  // good. While the column drains we note how many multicast cells of each
+  // VOQ have named the output, and the mark holds until the claims and
+  // removals reach that count. Arrivals after the fall of port_up no longer
+  // name the output, so the count stands still while the port is down.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale <= '0;
+    end else begin
+      for (int v = 0; v < NUM_VOQ; v++) begin
+        if (draining[v]) begin
+          stale[v] <= 1'b1;
+        end else if ((claimed[v] == stale_mark[v])
+            || (sync_valid && (sync_class == class_t'(v % NUM_CLASSES)))) begin
+          stale[v] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      if (draining[v]) begin
+        stale_mark[v] <= enqueued[v];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      order_stale[v%NUM_CLASSES][v/NUM_CLASSES] = stale[v] && (claimed[v] != stale_mark[v]);
     end
   end
 

@@ -52,103 +52,152 @@ module mcq_ingress_order_chk
   localparam int unsigned RELEASE_BOUND = 8 * NUM_VOQ + 64;
   localparam int unsigned WAIT_W = $clog2(RELEASE_BOUND + 1);
 
-  logic [NUM_VOQ-1:0][WAIT_W-1:0] ready_wait;
+  logic [ WAIT_W-1:0] ready_wait  [NUM_VOQ];
+  logic [NUM_VOQ-1:0] ready_stuck;
 
   always_ff @(posedge clk) begin
     for (int v = 0; v < NUM_VOQ; v++) begin
       if (!rst_n || !ready[v]) begin
-        ready_wait[v] <= '0;
+        ready_wait[v]  <= '0;
+        ready_stuck[v] <= 1'b0;
       end else if (32'(ready_wait[v]) < RELEASE_BOUND) begin
-        ready_wait[v] <= ready_wait[v] + 1'b1;
+        ready_wait[v]  <= ready_wait[v] + 1'b1;
+        ready_stuck[v] <= 32'(ready_wait[v]) + 1 >= RELEASE_BOUND;
       end
     end
   end
 
-  // Invariants of every VOQ, each gathered into one assertion with the first
-  // VOQ that breaks it. One assertion per VOQ would give the 32-port model a
-  // scope per VOQ and port, which makes its C++ slow to compile.
-  typedef struct packed {
-    logic found;
-    voq_t voq;
-  } voq_where_t;
+  // Invariants of every VOQ. A VOQ's invariants depend only on its own counts
+  // and flags, so in each cycle we evaluate them again only for the outputs
+  // whose VOQs changed any of those since the last cycle, and keep the
+  // verdicts of the others in flops. Every VOQ is evaluated in a cycle that
+  // follows a reset cycle, which covers the first cycle after every reset.
+  barrier_t [NUM_VOQ-1:0] enqueued_q;
+  barrier_t [NUM_VOQ-1:0] claimed_q;
+  len_t     [NUM_VOQ-1:0] released_q;
+  len_t     [NUM_VOQ-1:0] voq_len_q;
+  logic     [NUM_VOQ-1:0] blocked_q;
+  logic     [NUM_VOQ-1:0] moving_q;
+  logic     [NUM_VOQ-1:0] frozen_q;
+  logic                   rescan;
 
-  voq_where_t over_claimed;
-  voq_where_t over_released;
-  voq_where_t unblocked_unreleased;
-  voq_where_t blocked_empty;
-  voq_where_t moving_unblocked;
-  voq_where_t ready_stuck;
+  always_ff @(posedge clk) begin
+    enqueued_q <= enqueued;
+    claimed_q  <= claimed;
+    released_q <= released;
+    voq_len_q  <= voq_len;
+    blocked_q  <= blocked;
+    moving_q   <= moving;
+    frozen_q   <= frozen;
+    rescan     <= !rst_n;
+  end
+
+  // Changed bits of the whole arrays first, then one test per output
+  barrier_t   [NUM_VOQ-1:0] barrier_change;
+  len_t       [NUM_VOQ-1:0] length_change;
+  logic       [NUM_VOQ-1:0] flag_change;
+  port_mask_t               output_changed;
+
+  assign barrier_change = (enqueued ^ enqueued_q) | (claimed ^ claimed_q);
+  assign length_change  = (released ^ released_q) | (voq_len ^ voq_len_q);
+  assign flag_change    = (blocked ^ blocked_q) | (moving ^ moving_q) | (frozen ^ frozen_q);
 
   always_comb begin
-    over_claimed         = '0;
-    over_released        = '0;
-    unblocked_unreleased = '0;
-    blocked_empty        = '0;
-    moving_unblocked     = '0;
-    ready_stuck          = '0;
     /*verilator unroll_disable*/
-    for (int v = 0; v < NUM_VOQ; v++) begin
-      if (!reached(enqueued[v], claimed[v]) && !over_claimed.found) begin
-        over_claimed = '{1'b1, voq_t'(v)};
-      end
-      if (!frozen[v] && released[v] > voq_len[v] && !over_released.found) begin
-        over_released = '{1'b1, voq_t'(v)};
-      end
-      if (!frozen[v] && !blocked[v] && released[v] != voq_len[v] && !unblocked_unreleased.found)
-      begin
-        unblocked_unreleased = '{1'b1, voq_t'(v)};
-      end
-      if (!frozen[v] && blocked[v] && !moving[v] && released[v] >= voq_len[v] &&
-          !blocked_empty.found) begin
-        blocked_empty = '{1'b1, voq_t'(v)};
-      end
-      if (moving[v] && !blocked[v] && !moving_unblocked.found) begin
-        moving_unblocked = '{1'b1, voq_t'(v)};
-      end
-      if (32'(ready_wait[v]) >= RELEASE_BOUND && !ready_stuck.found) begin
-        ready_stuck = '{1'b1, voq_t'(v)};
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      output_changed[j] = rescan
+          || barrier_change[j*NUM_CLASSES+:NUM_CLASSES] != '0
+          || length_change[j*NUM_CLASSES+:NUM_CLASSES] != '0
+          || flag_change[j*NUM_CLASSES+:NUM_CLASSES] != '0;
+    end
+  end
+
+  // Verdicts per VOQ, set where the invariant is broken
+  logic [NUM_VOQ-1:0] over_claimed;
+  logic [NUM_VOQ-1:0] over_released;
+  logic [NUM_VOQ-1:0] unblocked_unreleased;
+  logic [NUM_VOQ-1:0] blocked_empty;
+  logic [NUM_VOQ-1:0] over_claimed_q;
+  logic [NUM_VOQ-1:0] over_released_q;
+  logic [NUM_VOQ-1:0] unblocked_unreleased_q;
+  logic [NUM_VOQ-1:0] blocked_empty_q;
+
+  always_comb begin
+    over_claimed         = over_claimed_q;
+    over_released        = over_released_q;
+    unblocked_unreleased = unblocked_unreleased_q;
+    blocked_empty        = blocked_empty_q;
+    /*verilator unroll_disable*/
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      if (output_changed[j]) begin
+        for (int v = j * NUM_CLASSES; v < (j + 1) * NUM_CLASSES; v++) begin
+          over_claimed[v] = !reached(enqueued[v], claimed[v]);
+          over_released[v] = !frozen[v] && released[v] > voq_len[v];
+          unblocked_unreleased[v] = !frozen[v] && !blocked[v] && released[v] != voq_len[v];
+          blocked_empty[v] = !frozen[v] && blocked[v] && !moving[v] && released[v] >= voq_len[v];
+        end
       end
     end
   end
+
+  always_ff @(posedge clk) begin
+    over_claimed_q         <= over_claimed;
+    over_released_q        <= over_released;
+    unblocked_unreleased_q <= unblocked_unreleased;
+    blocked_empty_q        <= blocked_empty;
+  end
+
+  logic [NUM_VOQ-1:0] moving_unblocked;
+
+  assign moving_unblocked = moving & ~blocked;
+
+  // Lowest VOQ with its bit set, for the messages
+  function automatic voq_t first_voq(logic [NUM_VOQ-1:0] found);
+    first_voq = '0;
+    for (int v = NUM_VOQ - 1; v >= 0; v--) begin
+      if (found[v]) begin
+        first_voq = voq_t'(v);
+      end
+    end
+  endfunction
 
   // Claims never pass the multicast cells enqueued for the output
   claims_behind_cells :
-  assert property (@(posedge clk) disable iff (!rst_n) !over_claimed.found)
-  else
-    $error(
-        "mcq_ingress_order: VOQ %0d has %0d claims for %0d cells",
-        over_claimed.voq,
-        claimed[over_claimed.voq],
-        enqueued[over_claimed.voq]
-    );
+  assert property (@(posedge clk) disable iff (!rst_n) over_claimed == '0)
+  else $error("mcq_ingress_order: VOQ %0d has more claims than cells", first_voq(over_claimed));
 
   released_in_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) !over_released.found)
+  assert property (@(posedge clk) disable iff (!rst_n) over_released == '0)
   else
     $error(
-        "mcq_ingress_order: VOQ %0d released %0d of %0d cells",
-        over_released.voq,
-        released[over_released.voq],
-        voq_len[over_released.voq]
+        "mcq_ingress_order: VOQ %0d released more cells than it holds", first_voq(over_released)
     );
 
   // An unblocked VOQ has every cell released, a blocked one has its frontier
   unblocked_all_released :
-  assert property (@(posedge clk) disable iff (!rst_n) !unblocked_unreleased.found)
+  assert property (@(posedge clk) disable iff (!rst_n) unblocked_unreleased == '0)
   else
-    $error("mcq_ingress_order: VOQ %0d unblocked with unreleased cells", unblocked_unreleased.voq);
+    $error(
+        "mcq_ingress_order: VOQ %0d unblocked, unreleased cells", first_voq(unblocked_unreleased)
+    );
 
   blocked_has_frontier :
-  assert property (@(posedge clk) disable iff (!rst_n) !blocked_empty.found)
-  else $error("mcq_ingress_order: VOQ %0d blocked without an unreleased cell", blocked_empty.voq);
+  assert property (@(posedge clk) disable iff (!rst_n) blocked_empty == '0)
+  else
+    $error(
+        "mcq_ingress_order: VOQ %0d blocked without an unreleased cell", first_voq(blocked_empty)
+    );
 
   moving_is_blocked :
-  assert property (@(posedge clk) disable iff (!rst_n) !moving_unblocked.found)
-  else $error("mcq_ingress_order: VOQ %0d moving while unblocked", moving_unblocked.voq);
+  assert property (@(posedge clk) disable iff (!rst_n) moving_unblocked == '0)
+  else $error("mcq_ingress_order: VOQ %0d moving while unblocked", first_voq(moving_unblocked));
 
   ready_released :
-  assert property (@(posedge clk) disable iff (!rst_n) !ready_stuck.found)
-  else $error("mcq_ingress_order: VOQ %0d ready for %0d cycles", ready_stuck.voq, RELEASE_BOUND);
+  assert property (@(posedge clk) disable iff (!rst_n) ready_stuck == '0)
+  else
+    $error(
+        "mcq_ingress_order: VOQ %0d ready for %0d cycles", first_voq(ready_stuck), RELEASE_BOUND
+    );
 
   dequeue_released :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -171,39 +220,57 @@ module mcq_ingress_order_chk
   // cycles after its enqueue to its dequeue its output stays hidden from
   // multicast heads of its class once the claims up to two cycles earlier
   // have reached it, which is when the registered masks can show them.
-  barrier_t [NUM_VOQ-1:0] named;
-  barrier_t [NUM_VOQ-1:0] taken;
-  barrier_t [NUM_VOQ-1:0] taken_next;
+  barrier_t named[NUM_VOQ];
+  barrier_t taken[NUM_VOQ];
 
-  always_comb begin
-    for (int v = 0; v < NUM_VOQ; v++) begin
-      taken_next[v] = taken[v];
-      if (claim_valid && claim_class == class_t'(v % NUM_CLASSES) &&
-          claim_outputs[v/NUM_CLASSES]) begin
-        taken_next[v] = taken_next[v] + 1'b1;
-      end
-      if (remove_valid && remove_class == class_t'(v % NUM_CLASSES) &&
-          remove_outputs[v/NUM_CLASSES]) begin
-        taken_next[v] = taken_next[v] + 1'b1;
-      end
-
-      // A reclaimed multicast queue takes every cell it named
-      if (sync_valid && sync_class == class_t'(v % NUM_CLASSES)) begin
-        taken_next[v] = named[v];
-      end
-    end
-  end
-
+  // A multicast event touches the VOQs of one class, one per output, so the
+  // counts are updated only in cycles with an event and only on that class
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      named <= '0;
-      taken <= '0;
-    end else begin
-      taken <= taken_next;
       for (int v = 0; v < NUM_VOQ; v++) begin
-        if (enqueue_valid && enqueue_mcast && enqueue_class == class_t'(v % NUM_CLASSES) &&
-            enqueue_fanout[v/NUM_CLASSES]) begin
-          named[v] <= named[v] + 1'b1;
+        named[v] <= '0;
+        taken[v] <= '0;
+      end
+    end else begin
+      if (enqueue_valid && enqueue_mcast) begin
+        /*verilator unroll_disable*/
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          if (enqueue_fanout[j]) begin
+            named[voq_index(port_t'(j), enqueue_class)] <=
+                named[voq_index(port_t'(j), enqueue_class)] + 1'b1;
+          end
+        end
+      end
+
+      // A claim and a removal of one class and output both count, and a
+      // reclaimed multicast queue takes every cell it named
+      if (claim_valid || remove_valid || sync_valid) begin
+        /*verilator unroll_disable*/
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          voq_t     claim_voq;
+          voq_t     remove_voq;
+          voq_t     sync_voq;
+          logic     claim_hit;
+          logic     remove_hit;
+          barrier_t claim_taken;
+
+          claim_voq = voq_index(port_t'(j), claim_class);
+          remove_voq = voq_index(port_t'(j), remove_class);
+          sync_voq = voq_index(port_t'(j), sync_class);
+          claim_hit = claim_valid && claim_outputs[j];
+          remove_hit = remove_valid && remove_outputs[j];
+          claim_taken = taken[claim_voq] + barrier_t'(claim_hit)
+              + barrier_t'(remove_hit && remove_voq == claim_voq);
+
+          if (claim_hit) begin
+            taken[claim_voq] <= claim_taken;
+          end
+          if (remove_hit && !(claim_hit && remove_voq == claim_voq)) begin
+            taken[remove_voq] <= taken[remove_voq] + 1'b1;
+          end
+          if (sync_valid) begin
+            taken[sync_voq] <= named[sync_voq];
+          end
         end
       end
     end

@@ -43,6 +43,7 @@ module mcq_mcast_sched
   logic        [    WEIGHT_W-1:0]                   weight;
 
   // Holds for the offer, [input][output]
+  port_mask_t  [   NUM_PORTS-1:0]                   held_now;
   port_mask_t  [   NUM_PORTS-1:0]                   held_any;
 
   // Matchings after their early allocation
@@ -117,11 +118,10 @@ module mcq_mcast_sched
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      up       <= '0;
-      open     <= '0;
-      outranks <= '0;
-      level    <= '0;
-      weight   <= '0;
+      up     <= '0;
+      open   <= '0;
+      level  <= '0;
+      weight <= '0;
     end else begin
       up     <= cfg.port_up;
       weight <= cfg.glb.mcast_weight;
@@ -130,27 +130,32 @@ module mcq_mcast_sched
         for (int unsigned j = 0; j < NUM_PORTS; j++) begin
           open[c][j] <= cfg.glb.class_enable[c] && !bp_seen[j][c] && cfg.port_up[j];
         end
-        for (int unsigned d = 0; d < NUM_CLASSES; d++) begin
-          outranks[c][d] <= (cfg.cls[c].level > cfg.cls[d].level) ||
-              (cfg.cls[c].level == cfg.cls[d].level && c >= d);
-        end
+      end
+    end
+  end
+
+  // The class ranking and the holds only steer the choice of an offer, and
+  // no head is valid in reset, so these registers need no reset
+  always_ff @(posedge clk) begin
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      for (int unsigned d = 0; d < NUM_CLASSES; d++) begin
+        outranks[c][d] <= (cfg.cls[c].level > cfg.cls[d].level) ||
+            (cfg.cls[c].level == cfg.cls[d].level && c >= d);
+      end
+    end
+  end
+
+  always_comb begin
+    held_now = '0;
+    for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
+      if (hold_valid[k]) begin
+        held_now = held_now | hold[k];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held_any <= '0;
-    end else begin
-      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-        held_any[i] <= '0;
-        for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
-          if (hold_valid[k]) begin
-            held_any[i] <= held_any[i] | hold[k][i];
-          end
-        end
-      end
-    end
+    held_any <= held_now;
   end
 
   // A matching matches an input to one output at most, so each slot's

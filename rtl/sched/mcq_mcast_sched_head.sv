@@ -65,6 +65,7 @@ module mcq_mcast_sched_head
   port_mask_t  [ NUM_CLASSES-1:0] residue;
   port_mask_t  [ NUM_CLASSES-1:0] order_block;
   port_mask_t  [ NUM_CLASSES-1:0] order_single;
+  port_mask_t  [ NUM_CLASSES-1:0] order_stale;
 
   // Head moves, removals and claims of this cycle
   class_mask_t                    load;
@@ -118,11 +119,13 @@ module mcq_mcast_sched_head
 
   // Head loads. A head that we moved on stays valid at the buffer for the
   // cycle in which the move is presented, so it is not loaded again then.
+  // A spent head moves on even when its input has just gone down, because
+  // the input's clear would otherwise count it as a discarded cell.
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
     assign load[c] = head.head_valid[c] && !head_valid[c] &&
         !(advance_valid && advance_class == class_t'(c));
-    assign empty[c] = input_up && head_valid[c] && residue[c] == '0;
-    assign remove_mask[c] = (input_up && head_valid[c]) ? residue[c] & ~up : '0;
+    assign empty[c] = head_valid[c] && residue[c] == '0;
+    assign remove_mask[c] = (input_up && head_valid[c]) ? residue[c] & ~(up & ~order_stale[c]) : '0;
     assign down[c] = remove_mask[c] != '0;
   end
 
@@ -159,6 +162,7 @@ module mcq_mcast_sched_head
   always_ff @(posedge clk) begin
     order_block  <= head.order_block;
     order_single <= head.order_single;
+    order_stale  <= head.order_stale;
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       if (load[c]) begin
         head_addr[c] <= head.head_addr[c];
@@ -187,7 +191,7 @@ module mcq_mcast_sched_head
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_visible
     port_mask_t base;
 
-    assign base = head_valid[c] ? residue[c] & open[c] & ~order_block[c] : '0;
+    assign base = head_valid[c] ? residue[c] & open[c] & ~order_block[c] & ~order_stale[c] : '0;
     assign visible_offer[c] = base & (~order_single[c] | held_any);
     assign visible_early[c] = base & (~order_single[c] | firm_held[c]);
     assign offer_any[c] = visible_offer[c] != '0;
@@ -240,16 +244,13 @@ module mcq_mcast_sched_head
 
   // Offers of the matchings in flight. A slot's offer dies as soon as its
   // class has no head, so a late fill never claims the cell behind it.
+  // No reset: the heads are not valid in reset, which clears every slot.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_live <= '0;
-    end else begin
-      for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
-        if (early_valid && early_slot == INFLIGHT_W'(k)) begin
-          slot_live[k] <= offer_valid && head_valid[offer_class];
-        end else if (!head_valid[slot_class[k]]) begin
-          slot_live[k] <= 1'b0;
-        end
+    for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
+      if (early_valid && early_slot == INFLIGHT_W'(k)) begin
+        slot_live[k] <= offer_valid && head_valid[offer_class];
+      end else if (!head_valid[slot_class[k]]) begin
+        slot_live[k] <= 1'b0;
       end
     end
   end
@@ -287,7 +288,7 @@ module mcq_mcast_sched_head
     next_late_visible = '0;
     if (late_prepare && slot_live[late_prepare_slot] && head_valid[read_class]) begin
       next_late_visible = residue[read_class] & open[read_class] & ~order_block[read_class] &
-          (~order_single[read_class] | late_held);
+          ~order_stale[read_class] & (~order_single[read_class] | late_held);
     end
   end
 
