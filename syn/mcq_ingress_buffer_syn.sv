@@ -57,6 +57,7 @@ module mcq_ingress_buffer_syn
     output port_mask_t  [NUM_CLASSES-1:0] head_fanout,
     output port_mask_t  [NUM_CLASSES-1:0] order_block,
     output port_mask_t  [NUM_CLASSES-1:0] order_single,
+    output port_mask_t  [NUM_CLASSES-1:0] order_stale,
     input  logic                          advance_valid,
     input  class_t                        advance_class,
     input  logic                          claim_valid,
@@ -137,6 +138,7 @@ module mcq_ingress_buffer_syn
   assign head_fanout               = mcast_head.head_fanout;
   assign order_block               = mcast_head.order_block;
   assign order_single              = mcast_head.order_single;
+  assign order_stale               = mcast_head.order_stale;
   assign mcast_head.advance_valid  = advance_valid;
   assign mcast_head.advance_class  = advance_class;
   assign mcast_head.claim_valid    = claim_valid;

@@ -4,7 +4,9 @@
 // against the thresholds (the pool shifted by the class exponents). Every
 // cell that owes a lossless credit returns it once, when it is dropped or when
 // its buffer is freed, through a pending count per class that drains one
-// credit per cycle while port_up is high.
+// credit per cycle while port_up is high. The free record from the buffer is
+// registered on entry, so a freed cell leaves the counts, and its credit joins
+// the pending count, one cycle after the buffer frees it.
 module mcq_admission
   import mcq_pkg::*;
   import mcq_ingress_buffer_pkg::*;
@@ -117,9 +119,16 @@ module mcq_admission
   queue_t                             uncommitted_queue;
   logic                               uncommitted_match;
 
+  // Free record, registered on entry
+  logic                               freed_valid;
+  class_t                             freed_class;
+  logic                               freed_lossless;
+  logic                               freed_credit;
+  class_t                             freed_vc;
+  logic                               freed_epoch;
+
   // Occupancy changes
   logic                               admitted_cell;
-  logic                               freed_cell;
   logic        [NUM_CLASSES-1:0]      occupancy_inc;
   logic        [NUM_CLASSES-1:0][1:0] occupancy_dec;
   logic                               lossy_inc;
@@ -194,21 +203,23 @@ module mcq_admission
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cell_live     <= 1'b0;
-      cell_decided  <= 1'b0;
-      cell_admitted <= 1'b0;
+      cell_live <= 1'b0;
     end else begin
-      if (verdict_valid) begin
-        cell_decided  <= 1'b1;
-        cell_admitted <= verdict_admit;
-      end
       if (eop || abort_live) begin
         cell_live <= 1'b0;
       end
       if (sop) begin
-        cell_live    <= 1'b1;
-        cell_decided <= 1'b0;
+        cell_live <= 1'b1;
       end
+    end
+  end
+
+  // The verdict of the cell in progress needs no reset, because it is read
+  // only while cell_live is set and every first beat clears it
+  always_ff @(posedge clk) begin
+    cell_decided <= !sop && (cell_decided || verdict_valid);
+    if (verdict_valid) begin
+      cell_admitted <= verdict_admit;
     end
   end
 
@@ -337,20 +348,38 @@ module mcq_admission
 
   assign refusal_credit         = verdict_valid && !verdict_admit && verdict_credit;
 
+  // The buffer's free record leaves its priority multiplexer late in the
+  // cycle, so we take it into flops before it reaches the counters and the
+  // credit return.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      freed_valid <= 1'b0;
+    end else begin
+      freed_valid <= admit.free_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    freed_class    <= admit.free_class;
+    freed_lossless <= admit.free_lossless;
+    freed_credit   <= admit.free_credit;
+    freed_vc       <= admit.free_vc;
+    freed_epoch    <= admit.free_epoch;
+  end
+
   // Stored cells
-  assign admitted_cell          = verdict_valid && verdict_admit;
-  assign freed_cell             = admit.free_valid;
+  assign admitted_cell = verdict_valid && verdict_admit;
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       occupancy_inc[c] = admitted_cell && (verdict_class == class_t'(c));
-      occupancy_dec[c] = 2'(freed_cell && (admit.free_class == class_t'(c)))
+      occupancy_dec[c] = 2'(freed_valid && (freed_class == class_t'(c)))
           + 2'(release_cell && (cell_class == class_t'(c)));
     end
   end
 
   assign lossy_inc = admitted_cell && !verdict_lossless;
-  assign lossy_dec = 2'(freed_cell && !admit.free_lossless) + 2'(release_cell && !cell_lossless);
+  assign lossy_dec = 2'(freed_valid && !freed_lossless) + 2'(release_cell && !cell_lossless);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -370,16 +399,17 @@ module mcq_admission
 
   // Credits due this cycle. A free only returns a credit for a cell admitted
   // since the last rise of port_up, because the sender cleared its counts.
+  // The epoch has already turned when a free taken in the cycle of a rise is
+  // used, so that free is refused here as it was a cycle earlier.
   assign drop_credit = rx_cell.drop_credit_valid && cfg.cls[rx_cell.drop_credit_vc].lossless;
-  assign free_credit = admit.free_valid && admit.free_credit && port_up_prev
-      && (admit.free_epoch == epoch);
+  assign free_credit = freed_valid && freed_credit && port_up_prev && (freed_epoch == epoch);
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       credit_in[c] = credit_in_t'(drop_credit && (rx_cell.drop_credit_vc == class_t'(c)))
           + credit_in_t'(refusal_credit && (verdict_vc == class_t'(c)))
           + credit_in_t'(abort_credit && (cell_vc == class_t'(c)))
-          + credit_in_t'(free_credit && (admit.free_vc == class_t'(c)));
+          + credit_in_t'(free_credit && (freed_vc == class_t'(c)));
       advertise[c] = (port_rise && reserve_class[c]) ? pending_t'(cfg.cls[c].ll_credits) : '0;
     end
   end

@@ -1,9 +1,11 @@
 // Input buffer write path. Beat b of a cell is written only in a cycle whose
 // phase parity differs from b's, because the two read-outs use the banks of
-// the phase's own parity. A beat that arrives in the wrong cycle waits one
-// cycle in the skid register, and the beat after it then always finds its
-// bank free. A cell takes its address with its first beat and is committed to
-// its queue when its last beat is written.
+// the phase's own parity. Every beat is written from the write register in
+// the cycle after it is placed there, so the verdict and the framing reach
+// only flops. A beat that would meet the wrong parity waits one cycle in the
+// skid register, and the beat after it then always finds its bank free. A
+// cell takes its address with its first beat and is committed to its queue
+// in the cycle after its last beat is written.
 module mcq_ingress_buffer_write
   import mcq_pkg::*;
   import mcq_ingress_buffer_pkg::*;
@@ -26,7 +28,7 @@ module mcq_ingress_buffer_write
     input  logic       verdict_admit,
     input  cell_attr_t verdict_attr,
 
-    // Bank write
+    // Bank write, from flops
     output logic                       write_valid,
     output logic     [     BEAT_W-1:0] write_bank,
     output ib_addr_t                   write_addr,
@@ -52,8 +54,7 @@ module mcq_ingress_buffer_write
   ib_addr_t                     new_addr;
   logic                         beat_has_addr;
   ib_addr_t                     beat_addr;
-  logic                         beat_tag;
-  logic                         bank_free_now;
+  logic                         bank_free_next;
   logic                         in_write;
   logic                         in_hold;
 
@@ -65,7 +66,6 @@ module mcq_ingress_buffer_write
   logic                         cell_admitted;
   cell_attr_t                   cell_attr;
   logic       [     BEAT_W-1:0] cell_beat;
-  logic                         cell_tag;
   queue_t                       cell_queue;
   logic                         cell_mcast;
   port_mask_t                   cell_fanout;
@@ -73,14 +73,16 @@ module mcq_ingress_buffer_write
 
   // Skid register
   logic                         skid_valid;
-  logic                         skid_tag;
   logic       [     BEAT_W-1:0] skid_bank;
   ib_addr_t                     skid_addr;
   logic       [BEAT_CODE_W-1:0] skid_data;
   logic                         skid_commit;
-  logic                         skid_kill;
-  logic                         skid_write;
+  logic                         skid_take;
   logic                         last_commit;
+
+  // Write register
+  logic                         commit_load;
+  logic                         write_commit;
 
   // Lane encoders
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -111,40 +113,49 @@ module mcq_ingress_buffer_write
 
   assign beat_has_addr = sop ? new_has_addr : (cell_has_addr && !refused_now);
   assign beat_addr = sop ? new_addr : cell_addr;
-  assign beat_tag = sop ? !cell_tag : cell_tag;
 
   // Addresses handed back at once
   assign recycle_valid = cell_live && cell_has_addr && (refused_now || abort_live) && !handoff;
   assign recycle_addr = cell_addr;
 
-  // Skid and bank write
-  assign skid_kill = skid_valid && cell_live && (skid_tag == cell_tag) && (abort_live || refused_now);
-  assign skid_write = skid_valid && !skid_kill;
-  assign bank_free_now = phase_odd != beat_index[0];
-  assign in_write = beat_in && beat_has_addr && !skid_write && bank_free_now;
+  // Skid and write register. The write register is written to its bank in
+  // the next cycle, so a beat enters it only when its bank is free then.
+  // An abort drops the skid beat, because the first beat that may come with
+  // it needs the bank parity of that beat. A skid beat of a refused cell
+  // still moves on, which keeps the verdict off the data select. Its address
+  // goes back to the allocator in this cycle and cannot be handed out before
+  // the next, and every later write comes behind this one, so the stale beat
+  // is overwritten before the address is read.
+  assign bank_free_next = phase_odd == beat_index[0];
+  assign skid_take = skid_valid && !abort_live;
+  assign in_write = beat_in && beat_has_addr && !skid_take && bank_free_next;
   assign in_hold = beat_in && beat_has_addr && !in_write;
   assign last_commit = (beat_index == LAST_BEAT) && admitted_now;
-
-  assign write_valid = skid_write || in_write;
-  assign write_bank = skid_write ? skid_bank : beat_index;
-  assign write_addr = skid_write ? skid_addr : beat_addr;
-  assign write_data = skid_write ? skid_data : beat_code;
+  assign commit_load = (skid_take && skid_commit) || (in_write && last_commit);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      skid_valid <= 1'b0;
+      skid_valid   <= 1'b0;
+      write_valid  <= 1'b0;
+      write_commit <= 1'b0;
     end else begin
-      skid_valid <= in_hold;
+      skid_valid   <= in_hold;
+      write_valid  <= skid_take || in_write;
+      write_commit <= commit_load;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_hold) begin
-      skid_tag    <= beat_tag;
+    if (rx_cell.beat_valid) begin
       skid_bank   <= beat_index;
       skid_addr   <= beat_addr;
       skid_data   <= beat_code;
       skid_commit <= last_commit;
+    end
+    if (skid_valid || rx_cell.beat_valid) begin
+      write_bank <= skid_take ? skid_bank : beat_index;
+      write_addr <= skid_take ? skid_addr : beat_addr;
+      write_data <= skid_take ? skid_data : beat_code;
     end
   end
 
@@ -156,7 +167,6 @@ module mcq_ingress_buffer_write
       cell_decided  <= 1'b0;
       cell_admitted <= 1'b0;
       cell_beat     <= '0;
-      cell_tag      <= 1'b0;
       no_buffer     <= 1'b0;
     end else begin
       no_buffer <= sop && !new_has_addr;
@@ -181,7 +191,6 @@ module mcq_ingress_buffer_write
         cell_has_addr <= new_has_addr;
         cell_decided  <= 1'b0;
         cell_beat     <= BEAT_W'(1);
-        cell_tag      <= !cell_tag;
       end
     end
   end
@@ -199,24 +208,28 @@ module mcq_ingress_buffer_write
     end
   end
 
-  // Commit when the last beat of an admitted cell is written. The cell fields
-  // still hold that cell, because a skid beat is written in the cycle after it
-  // arrived and the next first beat can arrive no earlier than that.
+  // Commit in the cycle after the last beat of an admitted cell is written.
+  // The record is taken as that beat enters the write register, where the
+  // cell fields still hold its cell, because a skid beat moves on in the
+  // cycle after it arrived and the next first beat can arrive no earlier than
+  // that. It is held until the next commit, at least four cycles later.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       commit_valid <= 1'b0;
     end else begin
-      commit_valid <= (skid_write && skid_commit) || (in_write && last_commit);
+      commit_valid <= write_commit;
     end
   end
 
   always_ff @(posedge clk) begin
-    commit.addr <= write_addr;
-    commit.queue_index <= cell_queue;
-    commit.mcast <= cell_mcast;
-    commit.fanout <= cell_fanout;
-    commit.tclass <= cell_class;
-    commit.attr <= cell_decided ? cell_attr : verdict_attr;
+    if (commit_load) begin
+      commit.addr <= skid_take ? skid_addr : beat_addr;
+      commit.queue_index <= cell_queue;
+      commit.mcast <= cell_mcast;
+      commit.fanout <= cell_fanout;
+      commit.tclass <= cell_class;
+      commit.attr <= cell_decided ? cell_attr : verdict_attr;
+    end
   end
 
 endmodule
