@@ -80,6 +80,8 @@ module mcq_ingress_reclaim
   logic        [    SETTLE_W-1:0] settle;
   logic                           enter;
   logic                           release_any;
+  logic        [  NUM_QUEUES-1:0] release_first;
+  logic        [  NUM_QUEUES-1:0] quarantine_next;
   queue_t                         release_pick;
 
   // Walk
@@ -132,13 +134,20 @@ module mcq_ingress_reclaim
     end
   end
 
-  // Release order: lowest queue first
+  // Release order: lowest queue first. The pick and its encoding are trees,
+  // because a loop over the 264 queues maps onto a chain of that depth.
+  mcq_rr_pick #(
+      .N(NUM_QUEUES)
+  ) u_release_pick (
+      .req  (covered),
+      .ptr  ('0),
+      .grant(release_first)
+  );
+
   always_comb begin
     release_pick = '0;
-    for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
-      if (covered[q]) begin
-        release_pick = queue_t'(q);
-      end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      release_pick = release_pick | (release_first[q] ? queue_t'(q) : '0);
     end
   end
 
@@ -146,20 +155,29 @@ module mcq_ingress_reclaim
   assign release_valid = (state == WALK_RELEASE) && release_any;
   assign release_queue = release_pick;
 
+  // An entry and a release can meet in one cycle, on different queues or on
+  // the same one, which the release then clears
+  always_comb begin
+    quarantine_next = quarantined;
+    if (enter) begin
+      quarantine_next[error_queue] = 1'b1;
+    end
+    if (release_valid) begin
+      quarantine_next = quarantine_next & ~release_first;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       quarantined <= '0;
       covered     <= '0;
     end else begin
-      if (enter) begin
-        quarantined[error_queue] <= 1'b1;
-      end
+      quarantined <= quarantine_next;
       if (state == WALK_IDLE && quarantined != '0 && settle == '0 && !enter) begin
         covered <= quarantined;
       end
       if (release_valid) begin
-        quarantined[release_pick] <= 1'b0;
-        covered[release_pick]     <= 1'b0;
+        covered <= covered & ~release_first;
       end
     end
   end
