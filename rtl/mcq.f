@@ -44,6 +44,8 @@ rtl/sched/mcq_match_issue.sv
 rtl/sched/mcq_match_iter.sv
 rtl/sched/mcq_match_state.sv
 rtl/sched/mcq_match_store.sv
+rtl/sched/mcq_match_starter_draw.sv
+rtl/sched/mcq_match_starter_accept.sv
 rtl/sched/mcq_match_starter.sv
 rtl/sched/mcq_request_agg.sv
 rtl/sched/mcq_request_agg_pair.sv

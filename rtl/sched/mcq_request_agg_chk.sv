@@ -338,7 +338,10 @@ module mcq_request_agg_chk
   int unsigned requested_run;
   int unsigned since_withheld;
 
-  assign withheld_whole = (flush_ports != '0) && (snap_req == '0) && (snap_clear == '0);
+  // The rows register the withhold, so the last withheld snapshot of a flush
+  // can come in the cycle after the flush ends
+  assign withheld_whole = ((flush_ports | flush_before) != '0) && (snap_req == '0) &&
+      (snap_clear == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush_ports == '0) begin
@@ -378,14 +381,25 @@ module mcq_request_agg_chk
   // request it does not hold has its input or output in a held (matched) pair.
   // This assumes that no multicast claim of the matching shows in that first
   // cycle, which holds while early allocation is registered a cycle later.
-  logic last_snap_valid;
-  logic last_snap_seen;
+  // The snapshot is copied in its own cycle, because a row's withhold flag
+  // can change its requests in the next.
+  logic                                  last_snap_valid;
+  logic                                  last_snap_seen;
+  logic   [NUM_PORTS-1:0][NUM_PORTS-1:0] last_req;
+  class_t [NUM_PORTS-1:0][NUM_PORTS-1:0] last_class;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_snap_valid <= 1'b0;
     end else begin
       last_snap_valid <= snap_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (snap_valid) begin
+      last_req   <= snap_req;
+      last_class <= snap_class;
     end
   end
 
@@ -405,16 +419,16 @@ module mcq_request_agg_chk
       /*verilator unroll_disable*/
       for (int i = 0; i < NUM_PORTS && fits; i++) begin
         if (slot_hold[k][i] != '0) begin
-          if ((slot_hold[k][i] & ~snap_req[i]) != '0) begin
+          if ((slot_hold[k][i] & ~last_req[i]) != '0) begin
             fits = 1'b0;
           end
           /*verilator unroll_disable*/
           for (int j = 0; j < NUM_PORTS; j++) begin
-            if (slot_hold[k][i][j] && slot_class[k][i][j] != snap_class[i][j]) begin
+            if (slot_hold[k][i][j] && slot_class[k][i][j] != last_class[i][j]) begin
               fits = 1'b0;
             end
           end
-        end else if ((snap_req[i] & ~column_held) != '0) begin
+        end else if ((last_req[i] & ~column_held) != '0) begin
           fits = 1'b0;
         end
       end
