@@ -57,6 +57,8 @@ module mcq_csr_counters
 
   // Address map
   localparam int unsigned ADDR_PORT_W = 5;
+  localparam int unsigned CLASS_SPACE_PORT_LSB = 9;
+  localparam int unsigned PORT_SPACE_PORT_LSB = 6;
   localparam logic [1:0] REGISTER_SPACE = 2'b00;
   localparam logic [1:0] CLASS_COUNTER_SPACE = 2'b01;
   localparam logic [1:0] PORT_COUNTER_SPACE = 2'b10;
@@ -133,7 +135,8 @@ module mcq_csr_counters
   assign request = req_valid && (req_addr[15:14] != REGISTER_SPACE);
   assign class_space = (req_addr[15:14] == CLASS_COUNTER_SPACE);
   assign port_space = (req_addr[15:14] == PORT_COUNTER_SPACE) && (req_addr[13:11] == '0);
-  assign addr_port_field = class_space ? req_addr[13:9] : req_addr[10:6];
+  assign addr_port_field = class_space ? req_addr[CLASS_SPACE_PORT_LSB+:ADDR_PORT_W] :
+      req_addr[PORT_SPACE_PORT_LSB+:ADDR_PORT_W];
   assign addr_mapped = (class_space || port_space) && (32'(addr_port_field) < NUM_PORTS);
   assign addr_port = port_t'(addr_port_field);
   assign addr_group = class_space ? GROUP_W'(req_addr[8:6]) : GROUP_W'(PORT_GROUP);
@@ -187,8 +190,8 @@ module mcq_csr_counters
   // Accumulators
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     mcq_csr_acc #(
-        .KINDS    (KINDS),
-        .GROUP_W  (GROUP_W),
+        .KINDS      (KINDS),
+        .GROUP_W    (GROUP_W),
         .ACC_W      (ACC_W),
         .ECC_ACC_W  (ECC_ACC_W),
         .FLUSH_ACC_W(FLUSH_ACC_W),
