@@ -14,6 +14,7 @@ module mcq_mcast_sched_syn
 
     input logic   [MAX_INFLIGHT-1:0]                               hold_valid,
     input logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold,
+    input logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_firm,
     input class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_class,
 
     input  logic                        early_valid,
@@ -39,6 +40,7 @@ module mcq_mcast_sched_syn
     input  port_mask_t  [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_fanout,
     input  port_mask_t  [NUM_PORTS-1:0][NUM_CLASSES-1:0] order_block,
     input  port_mask_t  [NUM_PORTS-1:0][NUM_CLASSES-1:0] order_single,
+    input  port_mask_t  [NUM_PORTS-1:0][NUM_CLASSES-1:0] order_stale,
     output logic        [NUM_PORTS-1:0]                  advance_valid,
     output class_t      [NUM_PORTS-1:0]                  advance_class,
     output logic        [NUM_PORTS-1:0]                  claim_valid,
@@ -87,6 +89,7 @@ module mcq_mcast_sched_syn
     assign head[p].head_fanout  = head_fanout[p];
     assign head[p].order_block  = order_block[p];
     assign head[p].order_single = order_single[p];
+    assign head[p].order_stale  = order_stale[p];
     assign advance_valid[p]     = head[p].advance_valid;
     assign advance_class[p]     = head[p].advance_class;
     assign claim_valid[p]       = head[p].claim_valid;
@@ -106,6 +109,7 @@ module mcq_mcast_sched_syn
       .bp        (bp_link),
       .hold_valid(hold_valid),
       .hold      (hold),
+      .hold_firm (hold_firm),
       .hold_class(hold_class),
       .mcast     (mcast.mcast),
       .head      (head)

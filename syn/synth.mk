@@ -30,8 +30,15 @@ synth_unit_files = $(SYNTH_RTL_FILES) syn/$(1)_syn.sv
 SYNTH_KEEP_mcq_request_agg := mcq_request_agg_row
 # Engine blocks whose parameters are all local, so each can be synthesized on
 # its own. The slot state takes offsets from the engine and stays flat.
-SYNTH_KEEP_mcq_match_engine := mcq_match_iter mcq_match_complete mcq_match_store mcq_match_starter
+SYNTH_KEEP_mcq_match_engine := mcq_match_iter mcq_match_complete mcq_match_store \
+	mcq_match_starter_draw mcq_match_starter_accept mcq_match_starter
 SYNTH_KEEP_mcq_crossbar := mcq_crossbar_mux
+
+# Kept blocks mapped onto the cells without the generic abc pass of synth.
+# At 32 ports that pass (its fraig and scorr) ran for over 13 minutes on the
+# starter's draw without finishing, and the three starter blocks map in about
+# a minute without it.
+SYNTH_DIRECT_mcq_match_engine := mcq_match_starter_draw mcq_match_starter_accept mcq_match_starter
 
 # Kept blocks timed as Liberty models of themselves. The 32-port crossbar has
 # about two million gates, more than OpenSTA reads in the memory we have.
@@ -77,7 +84,8 @@ $(SYNTH_DIR)/$(1)/timing.rpt: $(call synth_unit_files,$(1)) syn/synth_unit.tcl s
 	  { echo "FAIL synth: sources of $(1) missing"; exit 1; }
 	rm -rf $(SYNTH_DIR)/$(1)
 	mkdir -p $(SYNTH_DIR)/$(1)
-	TMPDIR=/tmp TERM=xterm SYN_TOP=$(1)_syn SYN_KEEP="$(SYNTH_KEEP_$(1))" SYN_OUT=$(SYNTH_DIR)/$(1) \
+	TMPDIR=/tmp TERM=xterm SYN_TOP=$(1)_syn SYN_KEEP="$(SYNTH_KEEP_$(1))" SYN_DIRECT="$(SYNTH_DIRECT_$(1))" \
+	  SYN_OUT=$(SYNTH_DIR)/$(1) \
 	  SYN_FILES="$$(call synth_unit_files,$(1))" \
 	  SYN_DEFINES="MCQ_NUM_PORTS=$(SYNTH_PORTS) MCQ_ASAP7_MACROS" \
 	  SYN_LIB_DIR=$(SYNTH_DIR)/lib SYN_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" SYN_CLOCK_PS=$(SYNTH_CLOCK_PS) \

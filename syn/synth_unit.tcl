@@ -1,7 +1,7 @@
 # Unit synthesis with Yosys onto the ASAP7 RVT slow-corner cells.
-# Environment: SYN_TOP, SYN_KEEP, SYN_FILES, SYN_DEFINES, SYN_OUT,
-# SYN_LIB_DIR, SYN_MACRO_LIBS, SYN_CLOCK_PS and SYN_ABC_SCRIPT, all set by
-# syn/synth.mk.
+# Environment: SYN_TOP, SYN_KEEP, SYN_DIRECT, SYN_FILES, SYN_DEFINES,
+# SYN_OUT, SYN_LIB_DIR, SYN_MACRO_LIBS, SYN_CLOCK_PS and SYN_ABC_SCRIPT, all
+# set by syn/synth.mk.
 
 yosys -import
 
@@ -9,6 +9,10 @@ set top $::env(SYN_TOP)
 set keep_modules {}
 if {[info exists ::env(SYN_KEEP)]} {
   set keep_modules $::env(SYN_KEEP)
+}
+set direct_modules {}
+if {[info exists ::env(SYN_DIRECT)]} {
+  set direct_modules $::env(SYN_DIRECT)
 }
 set out $::env(SYN_OUT)
 set lib_dir $::env(SYN_LIB_DIR)
@@ -55,7 +59,8 @@ proc read_design {design_top blackboxes} {
   foreach lib [concat $cell_libs $macro_libs] {
     read_liberty -overwrite -setattr liberty_cell -lib $lib
   }
-  set slang_args [list -D SYNTHESIS --ignore-assertions --top $design_top]
+  # The 32-port scheduler loops unroll past slang's default limit
+  set slang_args [list -D SYNTHESIS --ignore-assertions --unroll-limit=200000 --top $design_top]
   foreach define $::env(SYN_DEFINES) {
     lappend slang_args -D $define
   }
@@ -67,15 +72,27 @@ proc read_design {design_top blackboxes} {
   hierarchy -check -top $design_top
 }
 
+# Wall-clock marks in the log show where a long run spends its time
+proc mark {text} {
+  log "mark [clock format [clock seconds] -format %H:%M:%S] $text"
+}
+
 proc map_design {design_top report_name} {
-  global dff_lib dont_use lib_args stat_args out clock_ps
-  synth -flatten -top $design_top
+  global dff_lib dont_use lib_args stat_args out clock_ps direct_modules
+  mark "synth $design_top"
+  if {[lsearch -exact $direct_modules $design_top] >= 0} {
+    synth -flatten -noabc -top $design_top
+  } else {
+    synth -flatten -top $design_top
+  }
   opt -purge
   dfflibmap -liberty $dff_lib {*}$dont_use
   opt
   setundef -zero
+  mark "abc $design_top"
   abc -script $::env(SYN_ABC_SCRIPT) {*}$lib_args {*}$dont_use \
       -constr $out/abc.constr -D $clock_ps
+  mark "abc done $design_top"
   splitnets
   opt_clean -purge
   hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
@@ -84,11 +101,14 @@ proc map_design {design_top report_name} {
   check -assert -mapped
 }
 
-# A module repeated across an array is synthesized once and kept as a block
+# A module repeated across an array is synthesized once and kept as a block.
+# A kept block may contain blocks listed before it, which stay black boxes.
 set netlists {}
+set kept {}
 foreach module $keep_modules {
-  read_design $module {}
+  read_design $module $kept
   map_design $module $module
+  lappend kept $module
   write_verilog -noattr -noexpr -nohex -nodec $out/$module.v
   lappend netlists $out/$module.v
 }
