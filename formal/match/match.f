@@ -10,6 +10,8 @@ mcq_match_complete.sv
 mcq_match_store.sv
 mcq_match_state.sv
 mcq_match_issue.sv
+mcq_match_starter_draw.sv
+mcq_match_starter_accept.sv
 mcq_match_starter.sv
 mcq_match_engine.sv
 mcq_match_formal.sv

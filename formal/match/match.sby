@@ -57,6 +57,8 @@ match_mcast.f
 ../../rtl/sched/mcq_match_store.sv
 ../../rtl/sched/mcq_match_state.sv
 ../../rtl/sched/mcq_match_issue.sv
+../../rtl/sched/mcq_match_starter_draw.sv
+../../rtl/sched/mcq_match_starter_accept.sv
 ../../rtl/sched/mcq_match_starter.sv
 ../../rtl/sched/mcq_match_engine.sv
 ../../rtl/sched/mcq_mcast_sched_filter.sv
@@ -64,5 +66,6 @@ match_mcast.f
 ../../rtl/sched/mcq_mcast_sched_head.sv
 ../../rtl/sched/mcq_mcast_sched.sv
 ../../rtl/sched/mcq_mcast_sched_chk.sv
+../common/mcq_mcast_head_rules.sv
 ../../rtl/sched/mcq_mcast_sched_bind.sv
 mcq_match_formal.sv

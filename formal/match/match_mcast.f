@@ -12,6 +12,8 @@ mcq_match_complete.sv
 mcq_match_store.sv
 mcq_match_state.sv
 mcq_match_issue.sv
+mcq_match_starter_draw.sv
+mcq_match_starter_accept.sv
 mcq_match_starter.sv
 mcq_match_engine.sv
 mcq_mcast_sched_filter.sv
@@ -19,5 +21,6 @@ mcq_mcast_sched_grant.sv
 mcq_mcast_sched_head.sv
 mcq_mcast_sched.sv
 mcq_mcast_sched_chk.sv
+mcq_mcast_head_rules.sv
 mcq_mcast_sched_bind.sv
 mcq_match_formal.sv

@@ -96,6 +96,7 @@ module mcq_match_formal
     assign head[p].head_fanout  = head_fanout[p];
     assign head[p].order_block  = order_block[p];
     assign head[p].order_single = order_single[p];
+    assign head[p].order_stale  = '0;
     assign advance_valid[p]     = head[p].advance_valid;
     assign advance_class[p]     = head[p].advance_class;
   end
@@ -258,145 +259,21 @@ module mcq_match_formal
   mcast_late_rules :
   assert property (@(posedge clk) !rst_n || !mcast.late_valid || late_rules);
 
-  // Head cells as the input buffer presents them: a head keeps its address
-  // and fanout until it is moved on, and its valid drops in the cycle after
-  // the move. A head is withdrawn without a move only when the buffer clears
-  // an input that is down, which we allow once port_up has been low for two
-  // cycles, so the scheduler's registered port state has seen it.
-  class_mask_t [NUM_PORTS-1:0]                  last_valid;
-  ib_addr_t    [NUM_PORTS-1:0][NUM_CLASSES-1:0] last_addr;
-  port_mask_t  [NUM_PORTS-1:0][NUM_CLASSES-1:0] last_fanout;
-  class_mask_t [NUM_PORTS-1:0]                  last_advance;
-  port_mask_t                                   last_up;
-  port_mask_t                                   last_up_2;
-  logic                                         heads_kept;
-
-  always_ff @(posedge clk) begin
-    last_valid  <= head_valid;
-    last_addr   <= head_addr;
-    last_fanout <= head_fanout;
-    last_up     <= port_up;
-    last_up_2   <= last_up;
-    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-        last_advance[i][c] <= rst_n && advance_valid[i] && advance_class[i] == class_t'(c);
-      end
-    end
-  end
-
-  always_comb begin
-    heads_kept = 1'b1;
-    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-        if (last_advance[i][c] && head_valid[i][c]) begin
-          heads_kept = 1'b0;
-        end
-        if (last_valid[i][c] && !head_valid[i][c] && !last_advance[i][c] &&
-            (port_up[i] || last_up[i] || last_up_2[i])) begin
-          heads_kept = 1'b0;
-        end
-        if (last_valid[i][c] && head_valid[i][c] &&
-            (head_addr[i][c] != last_addr[i][c] || head_fanout[i][c] != last_fanout[i][c])) begin
-          heads_kept = 1'b0;
-        end
-      end
-    end
-  end
-
-  assume_heads_kept :
-  assume property (@(posedge clk) !started || heads_kept);
-
-  // Heads only where the parameters allow
-  logic heads_narrow;
-
-  always_comb begin
-    heads_narrow = 1'b1;
-    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-        if (head_valid[i][c] && (i >= HEAD_INPUTS || c >= HEAD_CLASSES)) begin
-          heads_narrow = 1'b0;
-        end
-      end
-    end
-  end
-
-  assume_heads_narrow :
-  assume property (@(posedge clk) heads_narrow);
-
-  // Addresses of new heads count up per input and class, so a moved head's
-  // address is not seen again within the life of its matchings. In the
-  // buffer the address stays allocated until the cell is read out.
-  ib_addr_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] next_addr;
-  logic                                      addr_fresh;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      next_addr <= '0;
-    end else begin
-      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-          if (head_valid[i][c] && !last_valid[i][c]) begin
-            next_addr[i][c] <= next_addr[i][c] + 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    addr_fresh = 1'b1;
-    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-        if (head_valid[i][c] && !last_valid[i][c] && head_addr[i][c] != next_addr[i][c]) begin
-          addr_fresh = 1'b0;
-        end
-      end
-    end
-  end
-
-  assume_addr_fresh :
-  assume property (@(posedge clk) !started || !rst_n || addr_fresh);
-
-  // The buffer is reset with the scheduler and shows no head in reset
-  assume_no_head_in_reset :
-  assume property (@(posedge clk) rst_n || head_valid == '0);
-
-  // A port that falls stays down through its disable sequence, which lasts
-  // longer than any matching in flight
-  localparam int unsigned DOWN_W = $clog2(FLUSH_DRAIN_CYCLES + 1);
-
-  port_mask_t                             up_since_reset;
-  logic       [NUM_PORTS-1:0][DOWN_W-1:0] down_for;
-  logic                                   rise_allowed;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      up_since_reset <= '0;
-      down_for       <= '0;
-    end else begin
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        if (port_up[p]) begin
-          up_since_reset[p] <= 1'b1;
-          down_for[p]       <= '0;
-        end else if (32'(down_for[p]) < FLUSH_DRAIN_CYCLES) begin
-          down_for[p] <= down_for[p] + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    rise_allowed = 1'b1;
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      if (port_up[p] && up_since_reset[p] && down_for[p] != '0 &&
-          32'(down_for[p]) < FLUSH_DRAIN_CYCLES) begin
-        rise_allowed = 1'b0;
-      end
-    end
-  end
-
-  assume_port_down_kept :
-  assume property (@(posedge clk) !rst_n || rise_allowed);
+  // Head cells and port state within the input buffer's rules
+  mcq_mcast_head_rules #(
+      .HEAD_INPUTS (HEAD_INPUTS),
+      .HEAD_CLASSES(HEAD_CLASSES)
+  ) u_head_rules (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .started      (started),
+      .head_valid   (head_valid),
+      .head_addr    (head_addr),
+      .head_fanout  (head_fanout),
+      .advance_valid(advance_valid),
+      .advance_class(advance_class),
+      .port_up      (port_up)
+  );
 `else
   assume_early_rules :
   assume property (@(posedge clk) !rst_n || !mcast.early_valid || early_rules);
@@ -428,6 +305,7 @@ module mcq_match_formal
   logic                  watched_req;
   logic                  watched_clear;
   logic                  watched_qps;
+  logic   [  ITER_W-1:0] watched_budget;
   class_t                watched_class;
   logic                  watched_busy;
   class_t                watched_busy_class;
@@ -503,11 +381,12 @@ module mcq_match_formal
   // Request, class and claims of the watched pair
   always_ff @(posedge clk) begin
     if (capture) begin
-      watched_req   <= req[watch_in][watch_out];
+      watched_req <= req[watch_in][watch_out];
       watched_clear <= req_clear[watch_in][watch_out];
-      watched_qps   <= glb.starter_qps;
+      watched_qps <= glb.starter_qps;
+      watched_budget <= glb.iter_budget;
       watched_class <= req_class[watch_in][watch_out];
-      watched_busy  <= 1'b0;
+      watched_busy <= 1'b0;
       watched_claim <= 1'b0;
     end
     if (watched_early) begin
@@ -782,5 +661,15 @@ module mcq_match_formal
 
   cover_thin_request_issued :
   cover property (@(posedge clk) watched_issue && pair_matched && !watched_clear && !touched);
+
+  // Every starter mode and every ITER_BUDGET value, 0 to 7, reaches an issue
+  // of the watched pair
+  for (genvar mode = 0; mode < 2; mode++) begin : g_mode
+    for (genvar budget = 0; budget < (1 << ITER_W); budget++) begin : g_budget
+      cover_budget_issued :
+      cover property (@(posedge clk) watched_issue && pair_matched &&
+                      watched_qps == 1'(mode) && watched_budget == ITER_W'(budget));
+    end
+  end
 
 endmodule

@@ -9,5 +9,6 @@ mcq_mcast_sched_grant.sv
 mcq_mcast_sched_head.sv
 mcq_mcast_sched.sv
 mcq_mcast_sched_chk.sv
+mcq_mcast_head_rules.sv
 mcq_mcast_sched_bind.sv
 mcq_mcast_formal.sv

@@ -36,5 +36,6 @@ mcast.f
 ../../rtl/sched/mcq_mcast_sched_head.sv
 ../../rtl/sched/mcq_mcast_sched.sv
 ../../rtl/sched/mcq_mcast_sched_chk.sv
+../common/mcq_mcast_head_rules.sv
 ../../rtl/sched/mcq_mcast_sched_bind.sv
 mcq_mcast_formal.sv

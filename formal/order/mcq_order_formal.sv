@@ -94,6 +94,7 @@ module mcq_order_formal
       .drain_columns  ('0),
       .order_block    (order_block),
       .order_single   (order_single),
+      .order_stale    (),
       .frozen         ('0),
       .sync_valid     (1'b0),
       .sync_class     ('0),

@@ -144,7 +144,41 @@ module mcq_voq_formal
   assert property (@(posedge clk) !rst_n ||
                    32'(cells) == 32'(u_agg.sched_count[held_in][held_out][held_class]));
 
-  // Not vacuous: one cell taken, and two matchings in flight for the VOQ
+  // The corner case by name: a VOQ that held one cell at the issue of one
+  // matching, with no increment since, is not taken by the next matching two
+  // cycles later
+  logic [1:0] leave_history;
+  logic [1:0] arrive_history;
+  logic [1:0][CELLS_W-1:0] cells_history;
+  logic watched_request;
+  logic [1:0] request_history;
+
+  assign watched_request = snapshot.snap_valid && snapshot.req[held_in][held_out] &&
+      snapshot.req_class[held_in][held_out] == held_class && cells == CELLS_W'(1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      leave_history   <= '0;
+      arrive_history  <= '0;
+      request_history <= '0;
+    end else begin
+      leave_history   <= {leave_history[0], leave};
+      arrive_history  <= {arrive_history[0], arrive};
+      request_history <= {request_history[0], watched_request && !arrive && !leave};
+    end
+    cells_history <= {cells_history[0], cells};
+  end
+
+  one_cell_one_matching :
+  assert property (@(posedge clk) !rst_n || !leave || !leave_history[1] ||
+                   cells_history[1] != CELLS_W'(1) || arrive_history != '0);
+
+  // Not vacuous: a one-cell VOQ requested by two consecutive matchings, one
+  // cell taken, and two matchings in flight for the VOQ
+  cover_one_cell_requested_twice :
+  cover property (@(posedge clk) rst_n && watched_request && request_history[1] &&
+                  !arrive_history[0] && !leave_history[0]);
+
   cover_single_cell_issued :
   cover property (@(posedge clk) rst_n && leave && cells == CELLS_W'(1));
 

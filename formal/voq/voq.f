@@ -16,6 +16,8 @@ mcq_request_agg_pair.sv
 mcq_request_agg_row.sv
 mcq_request_agg.sv
 mcq_slot_timer.sv
+mcq_match_starter_draw.sv
+mcq_match_starter_accept.sv
 mcq_match_starter.sv
 mcq_match_engine.sv
 mcq_voq_formal.sv

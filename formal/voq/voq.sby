@@ -47,6 +47,8 @@ voq.f
 ../../rtl/sched/mcq_request_agg_row.sv
 ../../rtl/sched/mcq_request_agg.sv
 ../../rtl/top/mcq_slot_timer.sv
+../../rtl/sched/mcq_match_starter_draw.sv
+../../rtl/sched/mcq_match_starter_accept.sv
 ../../rtl/sched/mcq_match_starter.sv
 ../../rtl/sched/mcq_match_engine.sv
 mcq_voq_formal.sv
