@@ -2,6 +2,7 @@
 """Draws one-line RTL faults into mutants.tsv (deliberate test bugs)."""
 
 import argparse
+import fnmatch
 import hashlib
 import random
 import re
@@ -265,12 +266,19 @@ def candidate_lines(root, path):
         yield index + 1, code, bool(CONTROL_LINE.search(code))
 
 
-def design_files(root):
+def design_files(root, patterns=None):
+    """Design files of every unit, or only those matching one of the patterns."""
     for path in sorted((root / "rtl").rglob("*.sv")):
         relative = path.relative_to(root).as_posix()
         if relative.startswith(EXCLUDED_DIRS) or relative.endswith(EXCLUDED_SUFFIXES):
             continue
+        if patterns and not in_patterns(relative, patterns):
+            continue
         yield relative
+
+
+def in_patterns(relative, patterns):
+    return any(fnmatch.fnmatchcase(relative, pattern) for pattern in patterns)
 
 
 def read_table(path):
@@ -314,6 +322,13 @@ def main():
     parser.add_argument("--count", type=int, default=30, help="live rows wanted in the table")
     parser.add_argument("--root", type=Path, default=HERE.parent.parent, help="repository root")
     parser.add_argument("--make-source", action="store_true", help="write the random source")
+    parser.add_argument(
+        "--files",
+        nargs="+",
+        metavar="PATTERN",
+        help="draw only from design files matching these patterns (rtl/sched/mcq_mcast_sched*.sv); "
+        "--count then counts the live rows of those files only",
+    )
     args = parser.parse_args()
 
     root = args.root.resolve()
@@ -330,10 +345,12 @@ def main():
     rows = read_table(table_path)
     test_map = read_test_map(mutant_dir / MAP_NAME)
     live = [row for row in rows if row["status"] not in LEFT_STATUSES]
+    if args.files:
+        live = [row for row in live if in_patterns(row["file"], args.files)]
     taken = {(row["file"], row["old text"]) for row in rows}
 
     control, other = [], []
-    for relative in design_files(root):
+    for relative in design_files(root, args.files):
         for number, code, is_control in candidate_lines(root, root / relative):
             if (relative, code) in taken:
                 continue

@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import resource
 import shutil
 import subprocess
@@ -232,23 +233,41 @@ def prove_equivalent(root, work, row, ports):
         top=top,
         depth=EQY_DEPTH,
     )
-    (tree / "equivalence.eqy").write_text(config)
     environment = dict(os.environ, TMPDIR="/tmp", TERM=os.environ.get("TERM", "xterm"))
-    try:
-        result = subprocess.run(
-            ["eqy", "-j", "2", "-f", "equivalence.eqy"],
-            cwd=tree,
-            capture_output=True,
-            text=True,
-            env=environment,
-            timeout=WALL_CLOCK_SECONDS,
-            check=False,
+
+    # eqy cuts both designs at every net of the same name. A mutant that
+    # changes what an internal net means can be equivalent at the outputs and
+    # still fail a partition, so a failed proof is tried once more with the
+    # failing nets left uncut. The outputs and every other cut are still
+    # compared.
+    uncut = []
+    for attempt in range(2):
+        matches = "".join(
+            f"gold-nomatch {name}\ngate-nomatch {name}\n" for name in uncut
         )
-    except subprocess.TimeoutExpired:
-        return False, f"eqy gave no result within {WALL_CLOCK_SECONDS} s"
-    (tree / "eqy.log").write_text(result.stdout + result.stderr)
-    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
-        return True, f"eqy proved {top} equivalent at {ports} ports"
+        text = config + (f"\n[match {top}]\n{matches}" if uncut else "")
+        (tree / "equivalence.eqy").write_text(text)
+        shutil.rmtree(tree / "equivalence", ignore_errors=True)
+        try:
+            result = subprocess.run(
+                ["eqy", "-j", "2", "-f", "equivalence.eqy"],
+                cwd=tree,
+                capture_output=True,
+                text=True,
+                env=environment,
+                timeout=WALL_CLOCK_SECONDS,
+                check=False,
+            )
+        except subprocess.TimeoutExpired:
+            return False, f"eqy gave no result within {WALL_CLOCK_SECONDS} s"
+        (tree / "eqy.log").write_text(result.stdout + result.stderr)
+        if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+            how = f" with {', '.join(uncut)} uncut" if uncut else ""
+            return True, f"eqy proved {top} equivalent at {ports} ports{how}"
+        failed = sorted(set(re.findall(rf"Failed to prove equivalence of partition {top}\.([A-Za-z_][\w$]*)", result.stdout)))
+        if not failed or set(failed) <= set(uncut):
+            break
+        uncut = sorted(set(uncut) | set(failed))
     return False, f"eqy did not prove {top} equivalent at {ports} ports (log in {tree}/eqy.log)"
 
 
