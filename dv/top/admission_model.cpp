@@ -1,6 +1,9 @@
 #include "admission_model.h"
 
 #include <algorithm>
+#include <array>
+#include <functional>
+#include <queue>
 #include <sstream>
 
 namespace mcq {
@@ -14,6 +17,7 @@ AdmitParams admit_params(const SwitchConfig& config, int cls) {
     params.pool = reserves > accounted ? 0 : accounted - reserves;
     params.alpha_exp = config.classes[cls].alpha_exp;
     params.beta_exp = config.classes[cls].beta_exp;
+    params.reserve = config.lossless(cls) ? config.classes[cls].ll_credits : 0;
     return params;
 }
 
@@ -55,26 +59,25 @@ std::vector<bool> admitted_in_order(const std::vector<int>& queues, const AdmitP
 }
 
 AdmissionModel::AdmissionModel(int ports)
-    : by_input_(static_cast<size_t>(ports)), lost_(static_cast<size_t>(ports), 0) {}
+    : ports_(ports), by_input_(static_cast<size_t>(ports)), lost_(static_cast<size_t>(ports), 0) {}
 
-void AdmissionModel::on_passed(uint64_t key, int src, int dest, bool mcast, int copies, int cls, bool lossy,
-                               uint64_t first_cycle, uint64_t last_cycle, AdmitParams params) {
-    if (params.pool > 0) params.pool = std::max(0, params.pool - lost_[static_cast<size_t>(src)]);
+void AdmissionModel::add(const AdmitCell& cell, Kind kind) {
     Record r;
-    r.key = key;
-    r.src = src;
-    r.dest = dest;
-    r.mcast = mcast;
-    r.cls = cls;
-    r.lossy = lossy;
-    r.first = first_cycle;
-    r.last = last_cycle;
-    r.copies_left = mcast ? copies : 1;
-    r.params = params;
-    index_[key] = records_.size();
-    by_input_[static_cast<size_t>(src)].push_back(records_.size());
+    r.cell = cell;
+    r.kind = kind;
+    AdmitParams& params = r.cell.params;
+    if (params.pool > 0) params.pool = std::max(0, params.pool - lost_[static_cast<size_t>(cell.src)]);
+    r.copies_left = cell.mcast ? __builtin_popcountll(cell.copy_mask) : 1;
+    index_[cell.key] = records_.size();
+    by_input_[static_cast<size_t>(cell.src)].push_back(records_.size());
     records_.push_back(r);
 }
+
+void AdmissionModel::on_passed(const AdmitCell& cell) { add(cell, Kind::passed); }
+
+void AdmissionModel::on_overrun(const AdmitCell& cell) { add(cell, Kind::overrun); }
+
+void AdmissionModel::on_killed(const AdmitCell& cell) { add(cell, Kind::killed); }
 
 void AdmissionModel::on_departure(uint64_t key, uint64_t first_cycle) {
     auto it = index_.find(key);
@@ -104,102 +107,189 @@ void AdmissionModel::hold(int src, uint64_t dest_mask, int cls, uint64_t from, u
     holds_.push_back({src, dest_mask, cls, from, to});
 }
 
-bool AdmissionModel::held(const Record& r, uint64_t at) const {
-    if (r.mcast) return false;
+int AdmissionModel::queue_of(const AdmitCell& cell) const {
+    return (cell.mcast ? ports_ : cell.dest) * kNumClasses + cell.cls;
+}
+
+// A cell leaves its queue when a matching takes it, which is before its last
+// copy leaves an output, and its class and pool counts ADMIT_FREE_DELAY cycles
+// after its last read-out, which is before that too. It cannot be taken
+// before its last beat, nor while a hold covers it from then on.
+AdmissionModel::Leave AdmissionModel::leave_of(const Record& r) const {
+    const AdmitCell& c = r.cell;
+    Leave l;
+    if (r.kind == Kind::killed) {
+        const uint64_t end = std::max(c.first + kJoinDelay, c.last + kStreamDelay) + kFreeDelay;
+        l.queue_latest = l.stored_latest = std::min(end, r.gone_by);
+        l.earliest = c.first;
+        return l;
+    }
+    l.queue_latest = std::min(r.left, r.gone_by);
+    l.stored_latest = std::min(r.left == kNever ? kNever : r.left - 1 + kFreeDelay, r.gone_by);
+
+    const uint64_t outputs = c.mcast ? c.copy_mask : 1ull << c.dest;
+    uint64_t earliest = c.last + 1;
     for (const auto& h : holds_) {
-        if (h.cls != r.cls || (h.src >= 0 && h.src != r.src) || !((h.dest_mask >> r.dest) & 1)) continue;
-        if (at >= h.from && at <= h.to) return true;
+        if (h.cls != c.cls || (h.src >= 0 && h.src != c.src) || !(h.dest_mask & outputs)) continue;
+        if (c.last >= h.from && c.last <= h.to) earliest = std::max(earliest, h.to + 1);
     }
-    return false;
+    l.earliest = std::min({earliest, l.queue_latest, l.stored_latest});
+    return l;
 }
 
-// A cell joins its queue no earlier than its last beat. Under a hold it
-// cannot be taken before the hold ends.
-uint64_t AdmissionModel::take_earliest(const Record& r) const {
-    uint64_t earliest = r.last;
-    for (const auto& h : holds_) {
-        if (r.mcast || h.cls != r.cls || (h.src >= 0 && h.src != r.src) || !((h.dest_mask >> r.dest) & 1)) continue;
-        if (r.last >= h.from && r.last <= h.to) earliest = std::max(earliest, h.to);
-    }
-    return earliest;
-}
+namespace {
 
-// A cell is read out before its first beat leaves an output
-uint64_t AdmissionModel::take_latest(const Record& r) const { return std::min(r.left, r.gone_by); }
+struct Occupancy {
+    std::vector<int64_t> queue;
+    std::array<int64_t, kNumClasses> cls{};
+    int64_t lossy = 0;
+    explicit Occupancy(size_t queues) : queue(queues, 0) {}
+};
 
-bool AdmissionModel::same_queue(const Record& a, const Record& b) const {
-    if (a.cls != b.cls || a.mcast != b.mcast) return false;
-    return a.mcast || a.dest == b.dest;
-}
+using Exit = std::pair<uint64_t, size_t>;
+using ExitQueue = std::priority_queue<Exit, std::vector<Exit>, std::greater<Exit>>;
 
-AdmissionModel::Bounds AdmissionModel::bounds_of(const Record& x) const {
-    Bounds b;
-    const uint64_t start = x.first;
-    const uint64_t end = x.first + kWindow;
-    for (size_t index : by_input_[static_cast<size_t>(x.src)]) {
-        const Record& y = records_[index];
-        if (y.key == x.key) break;
-        if (!y.lossy) continue;
+}  // namespace
 
-        // Possibly admitted: it left, was discarded, or its fate is unknown
-        const bool maybe = y.departed || y.unknown_fate;
-        const bool surely = y.departed && !y.unknown_fate;
-        const uint64_t latest = take_latest(y);
-        const uint64_t earliest = take_earliest(y);
+template <typename Visit>
+void AdmissionModel::sweep(int src, Visit visit) const {
+    const std::vector<size_t>& list = by_input_[static_cast<size_t>(src)];
+    const size_t queues = static_cast<size_t>(ports_ + 1) * kNumClasses;
+    Occupancy upper(queues), lower(queues);
+    ExitQueue upper_queue_exits, upper_stored_exits, lower_exits;
 
-        if (maybe && latest >= start) {
-            ++b.lossy_max;
-            if (y.cls == x.cls) ++b.class_max;
-            if (same_queue(x, y) && y.last <= end) ++b.length_max;
+    auto stored = [](Occupancy& o, const AdmitCell& c, int64_t step) {
+        o.cls[static_cast<size_t>(c.cls)] += step;
+        if (c.lossy) o.lossy += step;
+    };
+
+    size_t joined = 0;
+    for (size_t k = 0; k < list.size(); ++k) {
+        const Record& x = records_[list[k]];
+        const uint64_t sample = x.cell.first + kSampleDelay;
+
+        // Earlier cells of the input join from their join cycle
+        for (; joined < k; ++joined) {
+            const Record& y = records_[list[joined]];
+            if (y.cell.first + kJoinDelay > sample) break;
+            const Leave l = leave_of(y);
+            const bool maybe = y.kind == Kind::killed || y.departed || y.unknown_fate;
+            const bool surely = y.kind == Kind::passed && y.departed && !y.unknown_fate;
+            const size_t q = static_cast<size_t>(queue_of(y.cell));
+            if (maybe && l.queue_latest > sample) {
+                ++upper.queue[q];
+                upper_queue_exits.push({l.queue_latest, list[joined]});
+            }
+            if (maybe && l.stored_latest > sample) {
+                stored(upper, y.cell, 1);
+                upper_stored_exits.push({l.stored_latest, list[joined]});
+            }
+            if (surely && l.earliest > sample) {
+                ++lower.queue[q];
+                stored(lower, y.cell, 1);
+                lower_exits.push({l.earliest, list[joined]});
+            }
         }
-        if (surely && y.first + kWindow < start && earliest > end) {
-            ++b.lossy_min;
-            if (y.cls == x.cls) ++b.class_min;
-            if (same_queue(x, y) && y.last + kWindow < start) ++b.length_min;
+
+        // Cells that can have left by the sample cycle
+        for (; !upper_queue_exits.empty() && upper_queue_exits.top().first <= sample; upper_queue_exits.pop())
+            --upper.queue[static_cast<size_t>(queue_of(records_[upper_queue_exits.top().second].cell))];
+        for (; !upper_stored_exits.empty() && upper_stored_exits.top().first <= sample; upper_stored_exits.pop())
+            stored(upper, records_[upper_stored_exits.top().second].cell, -1);
+        for (; !lower_exits.empty() && lower_exits.top().first <= sample; lower_exits.pop()) {
+            const AdmitCell& y = records_[lower_exits.top().second].cell;
+            --lower.queue[static_cast<size_t>(queue_of(y))];
+            stored(lower, y, -1);
         }
+
+        const size_t q = static_cast<size_t>(queue_of(x.cell));
+        const size_t c = static_cast<size_t>(x.cell.cls);
+        Bounds b;
+        b.length_min = lower.queue[q];
+        b.length_max = upper.queue[q];
+        b.class_min = lower.cls[c];
+        b.class_max = upper.cls[c];
+        b.lossy_min = lower.lossy;
+        b.lossy_max = upper.lossy;
+        visit(list[k], x, b);
     }
-    return b;
 }
 
 AdmissionModel::Bounds AdmissionModel::bounds(uint64_t key) const {
     auto it = index_.find(key);
-    return it == index_.end() ? Bounds{} : bounds_of(records_[it->second]);
+    if (it == index_.end()) return Bounds{};
+    Bounds found;
+    sweep(records_[it->second].cell.src, [&](size_t index, const Record&, const Bounds& b) {
+        if (index == it->second) found = b;
+    });
+    return found;
 }
 
 std::vector<std::string> AdmissionModel::audit() const {
     std::vector<std::string> errors;
-    for (; next_audit_ < records_.size(); ++next_audit_) {
-        const Record& x = records_[next_audit_];
-        if (!x.lossy || x.mcast || x.unknown_fate) continue;
-        const Bounds b = bounds_of(x);
-        const AdmitParams& p = x.params;
-        std::ostringstream what;
-        what << "input " << x.src << " output " << x.dest << " class " << x.cls << " seq " << (x.key & 0xffffffffu)
-             << " (first beat at cycle " << x.first << ")";
+    for (int src = 0; src < ports_; ++src) {
+        sweep(src, [&](size_t index, const Record& x, const Bounds& b) {
+            if (index < next_audit_ || x.unknown_fate || x.kind == Kind::killed) return;
+            const AdmitCell& c = x.cell;
+            const AdmitParams& p = c.params;
+            std::ostringstream what;
+            what << "input " << c.src << " seq " << (c.key & 0xffffffffu) << " class " << c.cls << " ";
+            if (c.mcast)
+                what << "multicast queue";
+            else
+                what << "output " << c.dest;
+            what << ", first beat at cycle " << c.first << ", counts of cycle " << c.first + kSampleDelay
+                 << ", verdict in cycle " << c.first + kVerdictDelay;
 
-        if (!x.departed) {
-            // Dropped: the most refusing state the window allows must refuse it
-            ++audited_drops_;
-            if (admit_rule(b.length_max, b.class_max, p.pool - b.lossy_max, p.alpha_exp, p.beta_exp)) {
+            // A lost lossless cell is the scoreboard's to judge, because a
+            // flush may discard it without the pins showing it. Only an
+            // overrun that the test sends is a refusal we can audit.
+            if (!c.lossy) {
                 std::ostringstream msg;
-                msg << "lossy cell dropped below its threshold: " << what.str() << ", queue at most " << b.length_max
-                    << ", class at most " << b.class_max << ", F at least " << p.pool - b.lossy_max << ", ALPHA_EXP "
-                    << p.alpha_exp << ", BETA_EXP " << p.beta_exp;
+                if (x.departed && x.kind == Kind::passed) {
+                    ++audited_lossless_;
+                    if (b.class_min >= p.reserve)
+                        msg << "lossless cell admitted above its reserve: " << what.str() << ", class at least "
+                            << b.class_min << ", LL_CREDITS " << p.reserve << ", expected refused";
+                } else if (!x.departed && x.kind == Kind::overrun) {
+                    ++audited_lossless_;
+                    if (b.class_max < p.reserve)
+                        msg << "overrun expected by the test, but the reserve has room: " << what.str()
+                            << ", class at most " << b.class_max << ", LL_CREDITS " << p.reserve
+                            << ", expected admitted";
+                }
+                if (!msg.str().empty()) errors.push_back(msg.str());
+                return;
+            }
+            if (x.kind != Kind::passed) return;
+
+            if (!x.departed) {
+                // Dropped: the most refusing counts must refuse it
+                ++audited_drops_;
+                if (admit_rule(b.length_max, b.class_max, p.pool - b.lossy_max, p.alpha_exp, p.beta_exp)) {
+                    std::ostringstream msg;
+                    msg << "lossy cell dropped below its threshold: " << what.str() << ", queue at most "
+                        << b.length_max << ", class at most " << b.class_max << ", F at least " << p.pool - b.lossy_max
+                        << " of P " << p.pool << ", ALPHA_EXP " << p.alpha_exp << ", BETA_EXP " << p.beta_exp
+                        << ", expected admitted";
+                    errors.push_back(msg.str());
+                }
+                return;
+            }
+
+            // Admitted: the least refusing counts must admit it
+            ++audited_admits_;
+            if (!admit_rule(b.length_min, b.class_min, p.pool - b.lossy_min, p.alpha_exp, p.beta_exp)) {
+                std::ostringstream msg;
+                msg << "lossy cell admitted above its threshold: " << what.str() << ", queue at least "
+                    << b.length_min << ", class at least " << b.class_min << ", F at most " << p.pool - b.lossy_min
+                    << " of P " << p.pool << ", ALPHA_EXP " << p.alpha_exp << ", BETA_EXP " << p.beta_exp
+                    << ", expected refused";
                 errors.push_back(msg.str());
             }
-            continue;
-        }
-
-        // Admitted: the least refusing state the window allows must admit it
-        ++audited_admits_;
-        if (!admit_rule(b.length_min, b.class_min, p.pool - b.lossy_min, p.alpha_exp, p.beta_exp)) {
-            std::ostringstream msg;
-            msg << "lossy cell admitted above its threshold: " << what.str() << ", queue at least " << b.length_min
-                << ", class at least " << b.class_min << ", F at most " << p.pool - b.lossy_min << ", ALPHA_EXP "
-                << p.alpha_exp << ", BETA_EXP " << p.beta_exp;
-            errors.push_back(msg.str());
-        }
+        });
     }
+    next_audit_ = records_.size();
     return errors;
 }
 

@@ -1,4 +1,4 @@
-// Dynamic-threshold admission of lossy cells, audited from what is seen at the pins
+// Dynamic-threshold admission and the lossless reserve, audited from what is seen at the pins
 #pragma once
 
 #include <cstdint>
@@ -15,6 +15,7 @@ struct AdmitParams {
     int pool = 0;  // P: IB_CELLS - IB_SPARE less the lossless reserves, or zero when overcommitted
     int alpha_exp = 0;
     int beta_exp = 1;
+    int reserve = 0;  // LL_CREDITS of a lossless class
 };
 
 AdmitParams admit_params(const SwitchConfig& config, int cls);
@@ -37,20 +38,41 @@ std::vector<bool> admitted_in_order(const std::vector<int>& queues, const AdmitP
 // Hand-worked cases and deliberately wrong outcomes; returns the failed checks
 std::vector<std::string> admission_selftest();
 
+// One cell that passed checks 1 to 4, as the pins show it
+struct AdmitCell {
+    uint64_t key = 0;
+    int src = 0;
+    int dest = 0;  // unicast output
+    bool mcast = false;
+    uint64_t copy_mask = 0;  // outputs that get a copy of a multicast cell
+    int cls = 0;
+    bool lossy = false;
+    uint64_t first = 0;  // pin cycle of the first beat
+    uint64_t last = 0;   // pin cycle of the last beat, or of the beat that ended it
+    AdmitParams params;
+};
+
 class AdmissionModel {
 public:
-    // The specification does not say in which cycle after the first beat the
-    // decision is taken, nor when a cell joins its queue after its last beat.
-    // We allow both anywhere within this many cycles.
-    static constexpr uint64_t kWindow = 16;
+    // Decision timing of doc/interface.rst (Admission), in cycles after the
+    // cycle in which a cell's first beat is on the pins
+    static constexpr uint64_t kSampleDelay = 3;
+    static constexpr uint64_t kVerdictDelay = 5;
+    static constexpr uint64_t kJoinDelay = 6;
+    // ADMIT_FREE_DELAY: from the read-out of a cell's last beat to its leaving the class and pool counts
+    static constexpr uint64_t kFreeDelay = 3;
+    // Beats reach the internal cell stream this long after the pins
+    static constexpr uint64_t kStreamDelay = 2;
     static constexpr uint64_t kNever = ~0ull;
 
     explicit AdmissionModel(int ports);
 
-    // A cell that passed the ingress checks, admitted or not
-    // (copies is the number of outputs a multicast cell goes to)
-    void on_passed(uint64_t key, int src, int dest, bool mcast, int copies, int cls, bool lossy, uint64_t first_cycle,
-                   uint64_t last_cycle, AdmitParams params);
+    // A cell that passed checks 1 to 4 and completed, admitted or not
+    void on_passed(const AdmitCell& cell);
+    // A lossless cell that the test expects the reserve to refuse (a sender overrun)
+    void on_overrun(const AdmitCell& cell);
+    // A cell that passed checks 1 to 4 and was ended by a framing error on a later beat
+    void on_killed(const AdmitCell& cell);
     // Free-list addresses an input has lost to uncorrectable errors leave its pool
     void set_lost_addresses(int src, int count) { lost_[static_cast<size_t>(src)] = count; }
     // First beat of a copy at an output
@@ -64,14 +86,17 @@ public:
     // input) for an output in `dest_mask` during [from, to]
     void hold(int src, uint64_t dest_mask, int cls, uint64_t from, uint64_t to);
 
-    // Checks every lossy cell that never left: the rule must refuse it at
-    // some cycle of its window. Checks every admitted cell whose state is
-    // known under a hold: the rule must not refuse it. Each cell is audited
-    // once, by the first audit after it arrived. Returns the errors.
+    // Checks every cell that arrived since the last audit against the counts
+    // it can have seen in its sample cycle. A dropped lossy cell must be
+    // refused by the most refusing counts, an admitted one admitted by the
+    // least refusing counts. An admitted lossless cell is checked in the same
+    // way against its reserve, and so is an overrun that a test sends.
+    // Returns the errors.
     std::vector<std::string> audit() const;
 
     uint64_t audited_drops() const { return audited_drops_; }
     uint64_t audited_admits() const { return audited_admits_; }
+    uint64_t audited_lossless() const { return audited_lossless_; }
 
     // Occupancy bounds seen by the cell of this key (for tests and the self-test)
     struct Bounds {
@@ -82,21 +107,16 @@ public:
     Bounds bounds(uint64_t key) const;
 
 private:
+    enum class Kind { passed, overrun, killed };
+
     struct Record {
-        uint64_t key = 0;
-        int src = 0;
-        int dest = 0;
-        bool mcast = false;
-        int cls = 0;
-        bool lossy = false;
-        uint64_t first = 0;
-        uint64_t last = 0;
-        uint64_t left = kNever;    // first beat of the last copy to leave
+        AdmitCell cell;
+        Kind kind = Kind::passed;
+        uint64_t left = kNever;     // first beat of the last copy to leave
         uint64_t gone_by = kNever;  // reset, flush or poison: the cell is gone by then
         int copies_left = 0;
         bool departed = false;  // left, or known to have been admitted
         bool unknown_fate = false;
-        AdmitParams params;
     };
     struct Hold {
         int src;
@@ -105,13 +125,22 @@ private:
         uint64_t from;
         uint64_t to;
     };
+    // When an earlier cell can have left the counts
+    struct Leave {
+        uint64_t queue_latest = kNever;
+        uint64_t stored_latest = kNever;
+        uint64_t earliest = kNever;  // neither count before this cycle
+    };
 
-    bool held(const Record& r, uint64_t at) const;
-    uint64_t take_earliest(const Record& r) const;
-    uint64_t take_latest(const Record& r) const;
-    Bounds bounds_of(const Record& x) const;
-    bool same_queue(const Record& a, const Record& b) const;
+    void add(const AdmitCell& cell, Kind kind);
+    Leave leave_of(const Record& r) const;
+    int queue_of(const AdmitCell& cell) const;
+    // Runs the counts of one input over its cells in arrival order and calls
+    // `visit` with each cell and its bounds
+    template <typename Visit>
+    void sweep(int src, Visit visit) const;
 
+    int ports_;
     std::vector<Record> records_;
     std::unordered_map<uint64_t, size_t> index_;
     std::vector<std::vector<size_t>> by_input_;
@@ -120,6 +149,7 @@ private:
     mutable size_t next_audit_ = 0;
     mutable uint64_t audited_drops_ = 0;
     mutable uint64_t audited_admits_ = 0;
+    mutable uint64_t audited_lossless_ = 0;
 };
 
 }  // namespace mcq

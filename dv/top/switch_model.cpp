@@ -75,11 +75,28 @@ void SwitchModel::start_cell(int port, uint64_t cycle, const LinkBeat& beat, uin
     }
 }
 
-void SwitchModel::kill_cell(int port) {
+AdmitCell SwitchModel::admit_cell(const Framer& f, int port, uint64_t cycle) const {
+    const HeaderView header = parse_header(f.words);
+    AdmitCell cell;
+    cell.key = f.key;
+    cell.src = port;
+    cell.dest = header.dest;
+    cell.mcast = header.mcast;
+    cell.copy_mask = header.mcast ? copy_mask(header.fanout, f.up_mask) : 0;
+    cell.cls = f.mapped;
+    cell.lossy = !config_->lossless(f.mapped);
+    cell.first = f.first_cycle;
+    cell.last = cycle;
+    cell.params = admit_params(*config_, f.mapped);
+    return cell;
+}
+
+void SwitchModel::kill_cell(int port, uint64_t cycle) {
     Framer& f = framers_[port];
     if (!f.active) return;
     f.active = false;
     ++cells_killed;
+    if (admission && f.verdict == Verdict::pass) admission->on_killed(admit_cell(f, port, cycle));
     scoreboard_->note_drop(f.key, "framing error");
     store_->erase(f.key);
 }
@@ -106,6 +123,7 @@ void SwitchModel::complete_cell(int port, uint64_t cycle) {
     if (!reason && overruns_.erase(f.key)) {
         ++predicted.per_port[port][reg::kProtocolErrors];
         reason = "protocol error";
+        if (admission) admission->on_overrun(admit_cell(f, port, cycle));
     }
     if (reason) {
         scoreboard_->note_drop(f.key, reason);
@@ -133,12 +151,7 @@ void SwitchModel::complete_cell(int port, uint64_t cycle) {
         msg << "testbench: cell from port " << port << " carries source " << header.src;
         errors_(msg.str());
     }
-    if (admission) {
-        const uint64_t all_ports = ports_ >= 64 ? ~0ull : (1ull << ports_) - 1;
-        const int copies = __builtin_popcountll(header.fanout & all_ports);
-        admission->on_passed(f.key, port, header.dest, header.mcast, copies, f.mapped, cell.lossy, f.first_cycle, cycle,
-                             admit_params(*config_, f.mapped));
-    }
+    if (admission) admission->on_passed(admit_cell(f, port, cycle));
     if (!header.mcast) {
         cell.dest = header.dest;
         scoreboard_->expect(cell);
@@ -204,7 +217,7 @@ void SwitchModel::on_rx(int port, uint64_t cycle, const LinkBeat& beat, bool cor
                 // One framing error for the beat, even when it is also a
                 // one-beat cell, which then ends in IDLE
                 count_framing(port);
-                kill_cell(port);
+                kill_cell(port, cycle);
                 if (beat.eop) {
                     drop_one_beat_cell(port, beat, up_mask);
                     f.state = Frame::idle;
@@ -213,11 +226,11 @@ void SwitchModel::on_rx(int port, uint64_t cycle, const LinkBeat& beat, bool cor
                 }
             } else if (beat.eop && f.beat < kBeats - 1) {
                 count_framing(port);
-                kill_cell(port);
+                kill_cell(port, cycle);
                 f.state = Frame::idle;
             } else if (f.beat == kBeats - 1 && !beat.eop) {
                 count_framing(port);
-                kill_cell(port);
+                kill_cell(port, cycle);
                 f.state = Frame::hunt;
             } else if (f.beat == kBeats - 1) {
                 complete_cell(port, cycle);

@@ -89,7 +89,8 @@ private:
     };
 
     void start_cell(int port, uint64_t cycle, const LinkBeat& beat, uint64_t up_mask);
-    void kill_cell(int port);
+    void kill_cell(int port, uint64_t cycle);
+    AdmitCell admit_cell(const Framer& f, int port, uint64_t cycle) const;
     void drop_one_beat_cell(int port, const LinkBeat& beat, uint64_t up_mask);
     void complete_cell(int port, uint64_t cycle);
     void count_framing(int port) { ++predicted.per_port[port][reg::kFramingErrors]; }

@@ -74,11 +74,14 @@ void report_cells(Env& env) {
                 static_cast<unsigned long long>(missing), static_cast<unsigned long long>(env.cycle));
 }
 
-// Sends one cell per pair and waits for it, at a random phase
+// Sends one cell per pair and waits for it, at a random phase. A cell is
+// pending only once its last beat is in, so the wait is for its delivery.
 void isolated_cell(Env& env, int src, int dest, int header_class) {
     env.run(static_cast<uint64_t>(env.rng.range(0, 7)));
+    const uint64_t delivered = env.scoreboard.total_delivered;
     env.make_cell(src, dest, header_class);
-    if (!env.run_until([&] { return env.scoreboard.pending() == 0; }, 2000)) {
+    if (!env.run_until(
+            [&] { return env.scoreboard.total_delivered > delivered && env.scoreboard.pending() == 0; }, 2000)) {
         std::ostringstream msg;
         msg << "isolated cell " << src << " -> " << dest << " not delivered in 2000 cycles";
         throw TestFailure(msg.str());
@@ -690,60 +693,85 @@ void review_setup(Env& env, uint32_t rate) {
     bring_up(env, first_ports(env.ports));
 }
 
+// Queues one class 2 cell for each listed pair while the class is blocked,
+// releases them together and returns each cell's first beat out, counted from
+// the release
+std::vector<int64_t> release_together(Env& env, const std::vector<std::pair<int, int>>& pairs) {
+    block_class(env, 2, true);
+    env.run(8);
+    for (auto& pair : pairs) env.make_cell(pair.first, pair.second, 2);
+    env.run(120);
+    env.require(env.scoreboard.pending() == pairs.size(), "class 2 cells left while their class was blocked");
+
+    std::vector<int64_t> first(pairs.size(), -1);
+    env.scoreboard.on_delivered = [&](const Expected& cell, uint64_t cycle) {
+        for (size_t k = 0; k < pairs.size(); ++k)
+            if (pairs[k].first == cell.src && pairs[k].second == cell.dest) first[k] = static_cast<int64_t>(cycle);
+    };
+    block_class(env, 2, false);
+    const int64_t release = static_cast<int64_t>(env.cycle);
+    if (!env.run_until([&] { return env.scoreboard.pending() == 0; }, 2000))
+        throw TestFailure("single cells not delivered after the release");
+    env.scoreboard.on_delivered = nullptr;
+    for (auto& cycle : first) cycle -= release;
+    env.run(20);
+    return first;
+}
+
+// The outputs' own delays come from a release of one cell from each of three
+// other inputs to the same outputs, which any maximal matching takes at once.
+// Each cell of the watched input is timed against the reference cell of its
+// output, so the test never compares the delays of different outputs.
 void test_three_single_cells(Env& env, const TestArgs& args) {
     const int trials = static_cast<int>(args.number("trials", 24));
+    env.config.iter_budget = static_cast<int>(args.number("budget", 4));
     review_setup(env, reg::kRate200);
-
-    std::vector<std::array<int, 4>> plan;  // input, three outputs
-    for (int t = 0; t < trials; ++t) {
-        std::array<int, 4> row{};
-        row[0] = env.rng.range(0, env.ports - 1);
-        for (int k = 1; k < 4; ++k) {
-            bool fresh = false;
-            while (!fresh) {
-                row[k] = env.rng.range(0, env.ports - 1);
-                fresh = true;
-                for (int m = 1; m < k; ++m) fresh &= row[m] != row[k];
-            }
-        }
-        plan.push_back(row);
-    }
-
-    // Zero-load latency of the pairs in class 0
-    LatencyTable zero(env.ports);
-    env.scoreboard.on_delivered = [&](const Expected& cell, uint64_t first) { zero.add(cell.src, cell.dest, first - cell.arrival); };
-    for (auto& row : plan)
-        for (int k = 1; k < 4; ++k)
-            for (int s = 0; s < 2; ++s) isolated_cell(env, row[0], row[k], 0);
 
     double interval_sum = 0.0;
     double worst = 0.0;
-    std::vector<uint64_t> firsts;
-    std::vector<double> departs;
-    env.scoreboard.on_delivered = [&](const Expected& cell, uint64_t first) {
-        departs.push_back(static_cast<double>(first) - zero.at(cell.src, cell.dest).mean());
-    };
-    for (auto& row : plan) {
-        block_class(env, 2, true);
-        env.run(8);
-        for (int k = 1; k < 4; ++k) env.make_cell(row[0], row[k], 2);
-        env.run(120);
-        env.require(env.scoreboard.pending() == 3, "class 2 cells left while their class was blocked");
-        departs.clear();
-        block_class(env, 2, false);
-        if (!env.run_until([&] { return env.scoreboard.pending() == 0; }, 2000))
-            throw TestFailure("single cells not delivered after the release");
-        std::sort(departs.begin(), departs.end());
-        const double interval = (departs.back() - departs.front()) / 2.0;
+    int64_t worst_first_lag = 0;
+    int64_t worst_reference_spread = 0;
+    for (int t = 0; t < trials; ++t) {
+        const int input = env.rng.range(0, env.ports - 1);
+        std::vector<int> outputs;
+        while (outputs.size() < 3) {
+            const int output = env.rng.range(0, env.ports - 1);
+            if (std::find(outputs.begin(), outputs.end(), output) == outputs.end()) outputs.push_back(output);
+        }
+
+        std::vector<std::pair<int, int>> reference;
+        std::vector<std::pair<int, int>> single;
+        for (int k = 0; k < 3; ++k) {
+            reference.emplace_back((input + 1 + k) % env.ports, outputs[k]);
+            single.emplace_back(input, outputs[k]);
+        }
+        const std::vector<int64_t> base = release_together(env, reference);
+        const std::vector<int64_t> leave = release_together(env, single);
+
+        std::vector<int64_t> lag;
+        for (int k = 0; k < 3; ++k) lag.push_back(leave[k] - base[k]);
+        std::sort(lag.begin(), lag.end());
+        const double interval = static_cast<double>(lag[2] - lag[0]) / 2.0;
+        const int64_t spread = *std::max_element(base.begin(), base.end()) - *std::min_element(base.begin(), base.end());
+        std::printf("INFO review_three_single_cells: input %d outputs %d %d %d, behind the reference by %lld %lld %lld cycles, reference spread %lld\n",
+                    input, outputs[0], outputs[1], outputs[2], static_cast<long long>(lag[0]),
+                    static_cast<long long>(lag[1]), static_cast<long long>(lag[2]), static_cast<long long>(spread));
         interval_sum += interval;
         worst = std::max(worst, interval);
-        env.run(20);
+        worst_first_lag = std::max(worst_first_lag, std::abs(lag[0]));
+        worst_reference_spread = std::max(worst_reference_spread, spread);
     }
-    env.scoreboard.on_delivered = nullptr;
+
     const double mean = interval_sum / trials;
-    std::printf("MEASURE review_three_single_cells: mean interval between the cells of one input %.2f cycles, worst %.2f (one per matching is 2, one per eight matchings 16)\n",
-                mean, worst);
-    env.require(mean <= 4.0, "single cells of one input leave slower than one per two matchings");
+    std::printf("MEASURE review_three_single_cells: mean interval between the cells of one input %.2f cycles, worst %.2f "
+                "(one per matching is 2), first cell behind the reference by at most %lld cycles, reference cells "
+                "spread over at most %lld cycles\n",
+                mean, worst, static_cast<long long>(worst_first_lag), static_cast<long long>(worst_reference_spread));
+    env.require(worst <= 2.0, "single cells of one input not sent in consecutive matchings");
+
+    // Each release can fall on either cycle of the two-cycle matching start,
+    // so two releases may differ by one cycle
+    env.require(worst_first_lag <= 1, "first single cell missed the matching that took the reference cells");
     finish(env, 40000);
 }
 

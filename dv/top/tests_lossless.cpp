@@ -58,11 +58,15 @@ void test_lossy_no_drop(Env& env, const TestArgs& args) {
     std::printf("MEASURE lossy_no_drop: %llu congestion drops (0 allowed), pool %d cells\n",
                 static_cast<unsigned long long>(drops), admit_params(config, 2).pool);
     env.require(drops == 0, "a lossy cell was dropped under admissible load with room in the pool");
+    std::printf("INFO admission audit: %llu lossless cells checked against their reserve\n",
+                static_cast<unsigned long long>(env.admission.audited_lossless()));
     env.require(env.admission.audited_admits() > 1000, "too few lossy cells were audited");
+    env.require(env.admission.audited_lossless() > 1000, "too few lossless cells were audited");
 }
 
 // Exact thresholds on held queues: one VOQ against ALPHA_EXP, a class against
-// BETA_EXP, and the empty pool, then back-to-back cells at the window's edge
+// BETA_EXP, the empty pool, back-to-back cells, one multicast queue, and the
+// pool beside stored lossless cells, which must not take from it
 void test_admission_threshold(Env& env, const TestArgs& args) {
     const uint64_t spacing = args.number("spacing", 40);
     const int lossy = 1;
@@ -76,8 +80,11 @@ void test_admission_threshold(Env& env, const TestArgs& args) {
     const AdmitParams base = admit_params(config, lossy);
     env.require(base.pool == 50, "the test expects a pool of 50 cells");
 
-    // No matching takes a class 1 cell while its OQ_LIMIT is zero
+    // No matching takes a class 0 or class 1 cell while its OQ_LIMIT is zero
+    const int lossless = 0;
+    const int lossless_limit = config.classes[lossless].oq_limit;
     set_oq_limit(env, lossy, 0);
+    set_oq_limit(env, lossless, 0);
     const uint64_t held_from = env.cycle + 40;
     env.run(40);
 
@@ -87,16 +94,19 @@ void test_admission_threshold(Env& env, const TestArgs& args) {
         int alpha;
         int beta;
         int cells;
-        int outputs;  // round robin over this many outputs
+        int outputs;  // round robin over this many outputs, or multicast to this many
         uint64_t spacing;
-        bool exact;
+        bool mcast;
+        int lossless_cells;  // sent first, and stored beside the pool
     };
     const int n = env.ports;
     const Phase phases[] = {
-        {"one VOQ at ALPHA_EXP -1", 1 % n, -1, 1, 30, 1, spacing, true},
-        {"one class at BETA_EXP -2", 3 % n, 0, -2, 30, 5, spacing, true},
-        {"empty pool", 5 % n, 7, 7, 60, 7, spacing, true},
-        {"back-to-back cells at ALPHA_EXP -1", 6 % n, -1, 1, 30, 1, 0, false},
+        {"one VOQ at ALPHA_EXP -1", 1 % n, -1, 1, 30, 1, spacing, false, 0},
+        {"one class at BETA_EXP -2", 3 % n, 0, -2, 30, 5, spacing, false, 0},
+        {"empty pool", 5 % n, 7, 7, 60, 7, spacing, false, 0},
+        {"back-to-back cells at ALPHA_EXP -1", 6 % n, -1, 1, 30, 1, 0, false, 0},
+        {"one multicast queue at ALPHA_EXP -1", 7 % n, -1, 1, 30, 3, 0, true, 0},
+        {"empty pool beside 40 stored lossless cells", 4 % n, 7, 7, 60, 7, 0, false, 40},
     };
     std::vector<int> expected_admits;
     for (const Phase& phase : phases) {
@@ -105,10 +115,19 @@ void test_admission_threshold(Env& env, const TestArgs& args) {
         params.alpha_exp = phase.alpha;
         params.beta_exp = phase.beta;
         std::vector<int> queues;
+        for (int k = 0; k < phase.lossless_cells; ++k)
+            env.make_cell(phase.input, (phase.input + 1 + k % phase.outputs) % n, lossless);
         for (int k = 0; k < phase.cells; ++k) {
             const int dest = (phase.input + 1 + k % phase.outputs) % n;
-            queues.push_back(dest);
-            env.make_cell(phase.input, dest, lossy);
+            if (phase.mcast) {
+                uint32_t fanout = 0;
+                for (int o = 0; o < phase.outputs; ++o) fanout |= 1u << ((phase.input + 1 + o) % n);
+                queues.push_back(-1);
+                env.make_mcast(phase.input, fanout, lossy);
+            } else {
+                queues.push_back(dest);
+                env.make_cell(phase.input, dest, lossy);
+            }
             if (phase.spacing) {
                 env.run_until([&] { return env.up[phase.input].idle(); }, 1000);
                 env.run(phase.spacing);
@@ -120,21 +139,24 @@ void test_admission_threshold(Env& env, const TestArgs& args) {
         env.run(100);
     }
     env.admission.hold(-1, ~0ull, lossy, held_from, env.cycle);
+    env.admission.hold(-1, ~0ull, lossless, held_from, env.cycle);
     set_oq_limit(env, lossy, 256);
+    set_oq_limit(env, lossless, lossless_limit);
     finish(env);
 
     for (size_t k = 0; k < std::size(phases); ++k) {
         const Phase& phase = phases[k];
         const int admitted = phase.cells - static_cast<int>(env.scoreboard.missing[phase.input][lossy]);
-        std::printf("MEASURE admission_threshold %s: %d of %d admitted, rule gives %d%s\n", phase.name, admitted,
-                    phase.cells, expected_admits[k], phase.exact ? "" : " (window tolerance applies)");
-        if (phase.exact && admitted != expected_admits[k]) {
+        std::printf("MEASURE admission_threshold %s: %d of %d admitted, rule gives %d\n", phase.name, admitted,
+                    phase.cells, expected_admits[k]);
+        if (admitted != expected_admits[k]) {
             std::ostringstream msg;
             msg << "admission_threshold " << phase.name << ": " << admitted << " cells admitted, the rule admits "
                 << expected_admits[k];
             env.error(msg.str());
         }
     }
+    env.require(env.admission.audited_lossless() >= 40, "the stored lossless cells were not audited");
 }
 
 // All inputs send lossless cells to one output whose downstream holds its

@@ -113,6 +113,42 @@ module mcq_mcast_sched_tb;
   int share_idle;
   logic share_window;
 
+  // Turn at output 0 in strict rotation from reset. Unicast starts once the
+  // multicast queues are backlogged, and every matching from the first one
+  // whose snapshot holds the unicast request is contested. Matchings issue in
+  // snapshot order, one per snapshot, so counting both finds that matching.
+  localparam int unsigned UNICAST_START = 100;
+  int snapshots_seen;
+  int issues_seen;
+  int first_contest;
+  int turn_errors;
+
+  // Order phase after the random traffic. Input 0 sends unicast and
+  // multicast cells of class 0 to output 1 alone. Unicast is matched in every
+  // matching that multicast does not win, so an older unicast match is always
+  // in flight and order_single must not hide the head. The phase runs without
+  // the mask and then with it held, and multicast must take output 1 about
+  // as often in both halves.
+  localparam int unsigned SINGLE_OUTPUT = 1;
+  localparam int unsigned SINGLE_SETTLE = 400;
+  localparam int unsigned SINGLE_CYCLES = 2000;
+  logic single_phase;
+  logic single_held;
+  logic single_window;
+  int   single_mcast  [2];
+  int   single_unicast[2];
+  int   single_other;
+
+  // Fairness at output 0, in the share test and in a phase of its own after
+  // the order phase. Inputs 1 and up send multicast cells for output 0 alone
+  // in one class, and each head leaves with its one claim, so the shared
+  // pointer serves the backlogged inputs in strict rotation.
+  localparam int unsigned FAIR_CYCLES = 1200;
+  logic fair_phase;
+  logic fair_window;
+  int   fair_count  [NUM_PORTS];
+  int   fair_idle;
+
   // Clock
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -150,6 +186,7 @@ module mcq_mcast_sched_tb;
     assign head[i].head_fanout  = head_fanout[i];
     assign head[i].order_block  = order_block[i];
     assign head[i].order_single = order_single[i];
+    assign head[i].order_stale  = '0;
     assign advance_valid[i]     = head[i].advance_valid;
     assign advance_class[i]     = head[i].advance_class;
     assign claim_valid[i]       = head[i].claim_valid;
@@ -228,7 +265,12 @@ module mcq_mcast_sched_tb;
       int         c;
       port_mask_t fanout;
       int         id;
-      if (mode == "share") begin
+      if (single_phase) begin
+        if (i != 0 || !chance(60)) continue;
+        c = 0;
+        if (queue[i][c].size() >= QUEUE_LIMIT) continue;
+        fanout = port_mask_t'(1) << SINGLE_OUTPUT;
+      end else if (mode == "share" || fair_phase) begin
         if (i == 0 || !traffic_on) continue;
         c = 0;
         if (queue[i][c].size() >= QUEUE_LIMIT) continue;
@@ -453,6 +495,12 @@ module mcq_mcast_sched_tb;
   // Issue: every multicast delivery against the model
   task automatic issue_events();
     settle_owed();
+    if (snapshot.snap_valid) begin
+      if (mode == "share" && first_contest < 0 && snapshot.req[0][0]) begin
+        first_contest = snapshots_seen;
+      end
+      snapshots_seen++;
+    end
     if (!issue.valid) return;
     for (int i = 0; i < NUM_PORTS; i++) begin
       issue_in_t  entry;
@@ -531,6 +579,45 @@ module mcq_mcast_sched_tb;
       readout_id.push_back(id);
     end
 
+    // Order phase at the single output
+    if (single_window) begin
+      issue_out_t entry;
+      entry = issue.by_output[SINGLE_OUTPUT];
+      if (entry.valid && entry.src == '0 && entry.mcast) single_mcast[single_held]++;
+      else if (entry.valid && entry.src == '0) single_unicast[single_held]++;
+      else single_other++;
+    end
+
+    // Rotation at output 0, checked on every contested matching
+    if (mode == "share" && unicast_on && first_contest >= 0 && issues_seen >= first_contest) begin
+      int   position;
+      logic mcast_turn;
+      position   = issues_seen - first_contest;
+      mcast_turn = (position % (int'(weight) + 1)) < int'(weight);
+      if (!issue.by_output[0].valid || issue.by_output[0].mcast != mcast_turn) begin
+        turn_errors++;
+        if (turn_errors == 1) begin
+          fail($sformatf(
+               "contested matching %0d at output 0: %s, expected %s for weight %0d",
+               position,
+               !issue.by_output[0].valid ? "idle" : issue.by_output[0].mcast ? "multicast" : "unicast",
+               mcast_turn ? "multicast" : "unicast",
+               weight
+               ));
+        end
+      end
+    end
+    issues_seen++;
+
+    // Inputs served at output 0
+    if (fair_window || share_window) begin
+      if (issue.by_output[0].valid && issue.by_output[0].mcast) begin
+        fair_count[issue.by_output[0].src]++;
+      end else if (fair_window) begin
+        fair_idle++;
+      end
+    end
+
     // Share at output 0
     if (share_window) begin
       if (!issue.by_output[0].valid) share_idle++;
@@ -583,9 +670,17 @@ module mcq_mcast_sched_tb;
 
   // Masks and unicast requests for the next cycle
   task automatic drive_masks();
+    if (single_phase || fair_phase) begin
+      bp_mask                           <= '0;
+      order_block                       <= '0;
+      order_single                      <= '0;
+      order_single[0][0][SINGLE_OUTPUT] <= single_phase && single_held;
+    end
     for (int j = 0; j < NUM_PORTS; j++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (!masks_on) begin
+        if (single_phase || fair_phase) begin
+          continue;
+        end else if (!masks_on) begin
           bp_mask[j][c] <= 1'b0;
         end else if (chance(2)) begin
           bp_mask[j][c] <= chance(30);
@@ -595,7 +690,9 @@ module mcq_mcast_sched_tb;
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         for (int j = 0; j < NUM_PORTS; j++) begin
-          if (!masks_on) begin
+          if (single_phase || fair_phase) begin
+            continue;
+          end else if (!masks_on) begin
             order_block[i][c][j]  <= 1'b0;
             order_single[i][c][j] <= 1'b0;
           end else if (chance(1)) begin
@@ -632,7 +729,17 @@ module mcq_mcast_sched_tb;
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
         logic clear;
-        if (mode == "review3") begin
+        if (fair_phase) begin
+          req[i][j]       <= 1'b0;
+          req_class[i][j] <= '0;
+          req_level[i][j] <= '0;
+          clear = 1'b0;
+        end else if (single_phase) begin
+          req[i][j]       <= i == 0 && j == SINGLE_OUTPUT;
+          req_class[i][j] <= '0;
+          req_level[i][j] <= class_level[0];
+          clear = 1'b1;
+        end else if (mode == "review3") begin
           // Input 1 holds outputs 1 and 2 out of the early allocation and
           // can take only one of them
           req[i][j]       <= unicast_on && i == 1 && (j == 1 || j == 2);
@@ -742,6 +849,13 @@ module mcq_mcast_sched_tb;
     if (total < 100) begin
       fail($sformatf("share window saw only %0d matchings", total));
     end
+    if (first_contest < 0 || turn_errors != 0) begin
+      fail($sformatf(
+           "rotation at output 0: first contested matching %0d, %0d out of turn",
+           first_contest,
+           turn_errors
+           ));
+    end
     if (share_mcast < expected - 1 || share_mcast > expected + 1) begin
       fail($sformatf(
            "multicast share %0d of %0d, expected %0d for weight %0d",
@@ -750,6 +864,70 @@ module mcq_mcast_sched_tb;
            expected,
            weight
            ));
+    end
+  endtask
+
+  // The mask may cost the head only the matchings in which no older unicast
+  // match is in flight, which here is next to none, so we allow a tenth of
+  // its share. Cells of other inputs still draining early in the phase are
+  // left out of the shares.
+  task automatic check_single();
+    longint without_total;
+    longint with_total;
+    without_total = longint'(single_mcast[0] + single_unicast[0]);
+    with_total    = longint'(single_mcast[1] + single_unicast[1]);
+    $display(
+        "order phase at output %0d: multicast %0d and unicast %0d without order_single, %0d and %0d with it, other %0d",
+        SINGLE_OUTPUT, single_mcast[0], single_unicast[0], single_mcast[1], single_unicast[1],
+        single_other);
+    if (without_total < 500 || with_total < 500 || single_mcast[0] < 100) begin
+      fail($sformatf(
+           "order phase: %0d and %0d matchings from input 0 at output %0d",
+           without_total,
+           with_total,
+           SINGLE_OUTPUT
+           ));
+    end
+    if (10 * longint'(single_mcast[1]) * without_total < 9 * longint'(single_mcast[0]) * with_total)
+    begin
+      fail($sformatf(
+           "order phase: multicast took output %0d in %0d of %0d matchings under order_single, %0d of %0d without",
+           SINGLE_OUTPUT,
+           single_mcast[1],
+           with_total,
+           single_mcast[0],
+           without_total
+           ));
+    end
+  endtask
+
+  task automatic check_fair();
+    int low;
+    int high;
+    int total;
+    low   = fair_count[1];
+    high  = fair_count[1];
+    total = 0;
+    for (int i = 1; i < NUM_PORTS; i++) begin
+      low  = (fair_count[i] < low) ? fair_count[i] : low;
+      high = (fair_count[i] > high) ? fair_count[i] : high;
+      total += fair_count[i];
+    end
+    // The bench's buffer model presents a new head a few cycles after a
+    // move, so output 0 can be idle at four ports
+    $display("fairness at output 0: inputs 1 and up served %0d to %0d times, input 0 %0d, idle %0d",
+             low, high, fair_count[0], fair_idle);
+    if (high - low > 1 || fair_count[0] != 0) begin
+      fail($sformatf(
+           "fairness at output 0: inputs served %0d to %0d times, input 0 %0d, idle %0d",
+           low,
+           high,
+           fair_count[0],
+           fair_idle
+           ));
+    end
+    if (weight != 0 && total < 100) begin
+      fail($sformatf("fairness at output 0: only %0d multicast cells", total));
     end
   endtask
 
@@ -776,7 +954,21 @@ module mcq_mcast_sched_tb;
     deliveries          = 0;
     flushes             = 0;
     share_window        = 1'b0;
+    snapshots_seen      = 0;
+    issues_seen         = 0;
+    first_contest       = -1;
+    turn_errors         = 0;
+    single_phase        = 1'b0;
+    single_window       = 1'b0;
+    single_mcast        = '{0, 0};
+    single_unicast      = '{0, 0};
+    single_held         = 1'b0;
+    fair_phase          = 1'b0;
+    fair_window         = 1'b0;
+    fair_idle           = 0;
+    single_other        = 0;
     for (int i = 0; i < NUM_PORTS; i++) begin
+      fair_count[i]   = 0;
       first_claims[i] = 0;
       down_cycles[i]  = 0;
       mcast_issues[i] = 0;
@@ -822,13 +1014,42 @@ module mcq_mcast_sched_tb;
     rst_n <= 1'b1;
 
     if (mode == "share") begin
-      repeat (200) @(posedge clk);
+      unicast_on = 1'b0;
+      repeat (UNICAST_START) @(posedge clk);
+      unicast_on = 1'b1;
+      repeat (200 - UNICAST_START) @(posedge clk);
       share_window = 1'b1;
       repeat (cycles) @(posedge clk);
       share_window = 1'b0;
       check_share();
+      check_fair();
     end else begin
       repeat (cycles) @(posedge clk);
+    end
+
+    if (mode == "random" || mode == "ports") begin
+      ports_on     = 1'b0;
+      single_phase = 1'b1;
+      single_held  = 1'b0;
+      repeat (SINGLE_SETTLE) @(posedge clk);
+      single_window = 1'b1;
+      repeat (SINGLE_CYCLES) @(posedge clk);
+      single_window = 1'b0;
+      single_held   = 1'b1;
+      repeat (SINGLE_SETTLE / 4) @(posedge clk);
+      single_window = 1'b1;
+      repeat (SINGLE_CYCLES) @(posedge clk);
+      single_window = 1'b0;
+      single_phase  = 1'b0;
+      check_single();
+
+      fair_phase = 1'b1;
+      repeat (SINGLE_SETTLE) @(posedge clk);
+      fair_window = 1'b1;
+      repeat (FAIR_CYCLES) @(posedge clk);
+      fair_window = 1'b0;
+      fair_phase  = 1'b0;
+      check_fair();
     end
 
     // Drain with every port up and no masks or unicast in the way

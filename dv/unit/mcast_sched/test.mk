@@ -18,6 +18,8 @@ MCAST_SCHED_FILES := \
 	rtl/sched/mcq_match_store.sv \
 	rtl/sched/mcq_match_state.sv \
 	rtl/sched/mcq_match_issue.sv \
+	rtl/sched/mcq_match_starter_draw.sv \
+	rtl/sched/mcq_match_starter_accept.sv \
 	rtl/sched/mcq_match_starter.sv \
 	rtl/sched/mcq_match_engine.sv \
 	rtl/sched/mcq_match_engine_chk.sv \

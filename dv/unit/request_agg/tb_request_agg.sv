@@ -198,6 +198,44 @@ module tb_request_agg;
   int share_withheld;
   int share_full;
 
+  // Disable sequences of the flush test. A port goes down, waits while the
+  // matchings in flight issue, is flushed for a random time and comes back
+  // up a few cycles after the flush ends. At most two ports are in a
+  // sequence at once.
+  localparam int STEP_IDLE = 0;
+  localparam int STEP_DRAIN = 1;
+  localparam int STEP_FLUSH = 2;
+  localparam int STEP_SETTLE = 3;
+  localparam int DRAIN_CYCLES = 30;
+  localparam int SETTLE_CYCLES = 8;
+  // Cycles of flush (or of none) before a snapshot for which the share
+  // of one withheld snapshot in eight is enforced (or ruled out)
+  localparam int SHARE_SETTLE = 10;
+  localparam int FLUSH_HISTORY = 16;
+
+  int disable_step[N];
+  longint disable_until[N];
+  port_mask_t model_flush;
+  bit flush_history[FLUSH_HISTORY];
+  int flush_sequences;
+  int flush_counts_cleared;
+  longint withheld_at;
+  int unlocated;
+  int flush_withheld;
+  int flush_checked;
+
+  function automatic bit random_traffic();
+    return test_name == "random" || test_name == "flush";
+  endfunction
+
+  // Flush driven in every one of the n cycles before this one, or in none
+  function automatic bit flushed_for(int n, bit value);
+    for (int back = 1; back <= n; back++) begin
+      if (flush_history[int'((cycle - longint'(back)) % FLUSH_HISTORY)] != value) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // Core reset at the start and, in the random test, once in mid-traffic
   longint reset_cycle;
 
@@ -309,7 +347,58 @@ module tb_request_agg;
     return 1'b0;
   endfunction
 
+  // Withheld snapshots of the flush test. Once a flush has been on for
+  // SHARE_SETTLE cycles, every DRAIN_SHARE-th snapshot must be empty and no
+  // other may be. The first empty snapshot that the model expects to request
+  // something fixes the turn. Near either end of a flush an empty snapshot is
+  // accepted, because the rotation starts and stops there.
+  task automatic check_share_turn(output bit withheld);
+    bit in_flush;
+    bit empty;
+    withheld = 1'b0;
+    in_flush = flushed_for(SHARE_SETTLE, 1'b1);
+    empty = snapshot_empty();
+    if (!in_flush) begin
+      withheld_at = NONE;
+      unlocated = 0;
+      withheld = empty && !flushed_for(SHARE_SETTLE, 1'b0);
+      return;
+    end
+    flush_checked++;
+    if (withheld_at != NONE && (cycle - withheld_at) % (2 * DRAIN_SHARE) == 0) begin
+      if (!empty) begin
+        fail($sformatf("cycle %0d: snapshot in a flush not withheld %0d snapshots after the last",
+                       cycle, (cycle - withheld_at) / 2));
+      end
+      withheld = 1'b1;
+      withheld_at = cycle;
+      flush_withheld++;
+    end else if (empty && expect_any()) begin
+      if (withheld_at != NONE) begin
+        fail($sformatf("cycle %0d: snapshot withheld %0d snapshots after the last", cycle,
+                       (cycle - withheld_at) / 2));
+      end
+      withheld = 1'b1;
+      withheld_at = cycle;
+      flush_withheld++;
+    end else if (withheld_at == NONE) begin
+      // A snapshot the model expects to be empty may hide the turn
+      unlocated = expect_any() ? unlocated + 1 : 0;
+      if (unlocated == DRAIN_SHARE) begin
+        fail($sformatf("cycle %0d: %0d snapshots in a row in a flush, none withheld", cycle,
+                       DRAIN_SHARE));
+      end
+    end
+  endtask
+
   task automatic check_snapshot();
+    if (test_name == "flush" && expect_valid) begin
+      bit withheld;
+      check_share_turn(withheld);
+      if (withheld) begin
+        return;
+      end
+    end
     // A snapshot withheld for the drains of a flush shows nothing
     if (expect_valid && flush_window(cycle) && snapshot_empty() && expect_any()) begin
       if (cycle >= reset_at + SHARE_FLUSH_ON + 8 && cycle <= reset_at + SHARE_FLUSH_OFF) begin
@@ -515,7 +604,7 @@ module tb_request_agg;
     slot_sequence[k] = next_matching;
     next_matching++;
     latency = longint'(MAX_LATENCY);
-    if (test_name == "random") begin
+    if (random_traffic()) begin
       latency = 2 * (2 + longint'(random_below(MAX_LATENCY / 2 - 1)));
     end
     slot_issue_at[k] = (cycle + latency > last_issue_at + 2) ? cycle + latency : last_issue_at + 2;
@@ -539,7 +628,7 @@ module tb_request_agg;
   task automatic engine_steps(int captured);
     for (int k = 0; k < K; k++) begin
       if (slot_busy[k] && k != captured && slot_issue_at[k] > cycle && cycle >= slot_start[k]) begin
-        if (test_name == "random") begin
+        if (random_traffic()) begin
           if (chance(step_percent)) begin
             match_step(k, take_percent);
           end
@@ -561,15 +650,18 @@ module tb_request_agg;
   // Arrivals per test
   task automatic arrivals();
     case (test_name)
-      "random": begin
+      "random", "flush": begin
         for (int i = 0; i < N; i++) begin
           if (chance(arrival_percent)) begin
-            // A few hot VOQs keep the counts low and contested
+            // A few hot VOQs keep the counts low and contested. A port in
+            // its disable sequence takes no new cell, in its row or column.
             int j;
             int c;
             j = chance(50) ? (i + 1) % N : random_below(N);
             c = chance(50) ? 0 : random_below(C);
-            len[i][j][c]++;
+            if (disable_step[i] == STEP_IDLE && disable_step[j] == STEP_IDLE) begin
+              len[i][j][c]++;
+            end
           end
         end
       end
@@ -624,8 +716,69 @@ module tb_request_agg;
           candidates.push_back(v);
         end
       end
-      valid[i] = candidates.size() > 0 && (test_name != "random" || chance(80));
+      valid[i] = candidates.size() > 0 && (!random_traffic() || chance(80));
       voq[i]   = valid[i] ? voq_t'(candidates[random_below(candidates.size())]) : voq_t'($urandom);
+    end
+  endtask
+
+  // A flush empties the port's row and column: the buffers discard or drain
+  // every cell there, and the counts go to zero
+  task automatic flush_port(int p);
+    for (int k = 0; k < K; k++) begin
+      for (int other = 0; other < N; other++) begin
+        if (holds(k, p, other) || holds(k, other, p)) begin
+          fail($sformatf("cycle %0d: a matching in flight holds port %0d at its flush", cycle, p));
+        end
+      end
+    end
+    for (int other = 0; other < N; other++) begin
+      for (int c = 0; c < C; c++) begin
+        flush_counts_cleared += int'(ref_count[p][other][c] != 0) + int'(ref_count[other][p][c] != 0);
+        len[p][other][c] = 0;
+        len[other][p][c] = 0;
+        ref_count[p][other][c] = 0;
+        ref_count[other][p][c] = 0;
+      end
+    end
+  endtask
+
+  task automatic step_disables();
+    int busy;
+    if (test_name != "flush") begin
+      return;
+    end
+    busy = 0;
+    for (int p = 0; p < N; p++) begin
+      busy += int'(disable_step[p] != STEP_IDLE);
+      if (disable_step[p] != STEP_IDLE && cycle >= disable_until[p]) begin
+        case (disable_step[p])
+          STEP_DRAIN: begin
+            flush_port(p);
+            model_flush[p] = 1'b1;
+            disable_step[p] = STEP_FLUSH;
+            disable_until[p] = cycle + 8 + longint'(random_below(120));
+          end
+          STEP_FLUSH: begin
+            model_flush[p] = 1'b0;
+            disable_step[p] = STEP_SETTLE;
+            disable_until[p] = cycle + SETTLE_CYCLES;
+          end
+          default: begin
+            cur_up[p] = 1'b1;
+            disable_step[p] = STEP_IDLE;
+          end
+        endcase
+      end
+    end
+    if (busy < 2 && chance(2) && cycle < run_cycles - 400) begin
+      int p;
+      p = random_below(N);
+      if (disable_step[p] == STEP_IDLE) begin
+        cur_up[p] = 1'b0;
+        disable_step[p] = STEP_DRAIN;
+        disable_until[p] = cycle + DRAIN_CYCLES;
+        flush_sequences++;
+      end
     end
   endtask
 
@@ -640,11 +793,11 @@ module tb_request_agg;
         prev_bp[p][c] = cur_bp[p][c];
       end
     end
-    if (test_name != "random") begin
+    if (!random_traffic()) begin
       return;
     end
     for (int p = 0; p < N; p++) begin
-      if (chance(1)) begin
+      if (chance(1) && test_name == "random") begin
         cur_up[p] = !cur_up[p] || chance(50);
       end
       for (int c = 0; c < C; c++) begin
@@ -692,7 +845,7 @@ module tb_request_agg;
     issue_valid = 1'b0;
     for (int i = 0; i < N; i++) begin
       by_input[i] = issue_in_t'($bits(issue_in_t)'($urandom));
-      if (test_name != "random") begin
+      if (!random_traffic()) begin
         by_input[i].valid = 1'b0;
       end
     end
@@ -862,6 +1015,16 @@ module tb_request_agg;
                          share_withheld));
         end
       end
+      "flush": begin
+        $display("flush: %0d snapshots, %0d cells issued, %0d disables, %0d counts cleared, %0d of %0d snapshots in a flush withheld",
+                 snapshots, cells_issued, flush_sequences, flush_counts_cleared, flush_withheld,
+                 flush_checked);
+        if (cells_issued < int'(run_cycles / 20) || flush_sequences < 4 ||
+            flush_counts_cleared == 0 || flush_withheld == 0) begin
+          fail($sformatf("flush: %0d cells issued, %0d disables, %0d counts cleared, %0d withheld",
+                         cells_issued, flush_sequences, flush_counts_cleared, flush_withheld));
+        end
+      end
       default: begin
         $display("random: %0d snapshots, %0d cells issued", snapshots, cells_issued);
         // Guards against a run in which the models stalled and checked little
@@ -897,13 +1060,27 @@ module tb_request_agg;
     share_snapshots = 0;
     share_withheld = 0;
     share_full = 0;
+    for (int p = 0; p < N; p++) begin
+      disable_step[p] = STEP_IDLE;
+      disable_until[p] = 0;
+    end
+    for (int h = 0; h < FLUSH_HISTORY; h++) begin
+      flush_history[h] = 1'b0;
+    end
+    model_flush = '0;
+    flush_sequences = 0;
+    flush_counts_cleared = 0;
+    withheld_at = NONE;
+    unlocated = 0;
+    flush_withheld = 0;
+    flush_checked = 0;
     watch = 1'b0;
     reset_at = 0;
     reset_cycle = (test_name == "random") ? run_cycles / 2 + longint'(random_below(100)) : -1;
     rst_n <= 1'b0;
     for (int c = 0; c < C; c++) begin
       cur_enable[c] = 1'b1;
-      cur_level[c]  = (test_name == "random") ? random_below(1 << LEVEL_W) : 0;
+      cur_level[c]  = random_traffic() ? random_below(1 << LEVEL_W) : 0;
     end
     for (int p = 0; p < N; p++) begin
       cur_up[p] = 1'b1;
@@ -952,13 +1129,19 @@ module tb_request_agg;
       end
 
       change_masks();
+      step_disables();
       choose_increments(inc_valid, inc_voq);
       if (in_reset(cycle + 1)) begin
         inc_valid = '0;
       end
       drive(inc_valid, inc_voq);
-      drv_flush <= (test_name == "drain_share" && cycle + 1 >= reset_at + SHARE_FLUSH_ON
-                    && cycle + 1 < reset_at + SHARE_FLUSH_OFF) ? port_mask_t'(1 << SHARE_FLUSHED) : '0;
+      if (test_name == "flush") begin
+        drv_flush <= model_flush;
+        flush_history[int'((cycle + 1) % FLUSH_HISTORY)] = model_flush != '0;
+      end else begin
+        drv_flush <= (test_name == "drain_share" && cycle + 1 >= reset_at + SHARE_FLUSH_ON
+                      && cycle + 1 < reset_at + SHARE_FLUSH_OFF) ? port_mask_t'(1 << SHARE_FLUSHED) : '0;
+      end
       watch = cycle >= reset_at + 40 && cycle < run_cycles - 40;
       rst_n <= !in_reset(cycle + 1);
       cycle++;

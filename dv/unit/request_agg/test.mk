@@ -37,3 +37,8 @@ $(eval $(call request_agg_test,request_agg_drain_p8,request_agg_p8,8,+test=drain
 # An input matched in every matching while another port is flushed still
 # gets matchings without unicast for its drain
 $(eval $(call request_agg_test,request_agg_drain_share_p8,request_agg_p8,8,+test=drain_share +seed_name=drain_share_8p +cycles=1400 +match_delay=1))
+
+# Disable sequences in random traffic: the flush clears the port's row and
+# column, and one snapshot in eight is withheld while any port is flushed
+$(eval $(call request_agg_test,request_agg_flush_p4,request_agg_p4,4,+test=flush +seed_name=flush_mix_4p +cycles=20000))
+$(eval $(call request_agg_test,request_agg_flush_p8,request_agg_p8,8,+test=flush +seed_name=flush_mix_8p +cycles=20000))
