@@ -271,7 +271,9 @@ that the covering test is not in place yet.
        that way. The multicast scheduler benches (``mcast_sched_random_p4``,
        ``mcast_sched_random_p8``, ``mcast_sched_ports_p8``) check that every
        claim passing ``order_single`` issues after the unicast match it
-       passed. The top test ``review_mcast_alternate`` measures 0.54 of the
+       passed, and their order phase checks that the mask held on a VOQ that
+       older matchings keep matching does not cut the head's share of the
+       output by more than a tenth. The top test ``review_mcast_alternate`` measures 0.54 of the
        line rate (0.39 with the late fill alone), which misses the target
        (known issue). The next unicast cell is released only after the
        claim, so each pair still costs a snapshot-to-match time plus the
@@ -312,4 +314,9 @@ that the covering test is not in place yet.
      - Unit test ``ingress_buffer_flush_order_p8`` (a blocked and a ready
        frontier drained, then the head removal), the request-aggregation
        checker property that flushed rows and columns hold zero counts, and
-       top tests ``port_disable_full8`` and ``port_disable_several``.
+       top tests ``port_disable_full8`` and ``port_disable_several``. Unit
+       tests ``request_agg_flush_p4`` and ``_p8`` run disable sequences in
+       random traffic and check against the bench's model that the flushed
+       row and column restart from zero counts and that one snapshot in
+       eight is withheld during the flush. Both are known failing because
+       the request-aggregation checker fires at the end of a flush.

@@ -341,11 +341,56 @@ the input):
   the power ``BETA_EXP`` of ``c``,
 * ``F`` is above zero.
 
-Scaling by a negative exponent shifts right and drops the fraction. A cell is
-stored from its first beat until its last beat has been read out of the input
-buffer. A lossless cell of class ``c`` is admitted while the stored cells of
-``c`` are below ``LL_CREDITS`` of ``c``. Congestion drops therefore never hit a
-lossless class.
+Scaling by a negative exponent shifts right and drops the fraction. The
+queue ``q`` of a unicast cell is the VOQ of its output and class, and that of
+a multicast cell is the multicast queue of its class. A multicast cell counts
+once in its queue, its class and the pool, whatever its fanout. A lossless
+cell of class ``c`` is admitted while the stored cells of ``c`` are below
+``LL_CREDITS`` of ``c``. Congestion drops therefore never hit a lossless class.
+
+Admission timing
+~~~~~~~~~~~~~~~~
+
+Every cell that passes checks 1 to 4 of "Errors and drops" gets its verdict
+from the counts of its input as they stand in one cycle. Cycles are numbered
+here from the one in which the cell's first beat is on the pins (cycle 0).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 3
+     - the length of ``q``, the stored cells of the class and ``F`` are taken
+       as they stand in this cycle
+   * - 5
+     - verdict
+   * - 6 on
+     - an admitted cell counts in the length of ``q``, is stored in its
+       class, and when lossy takes one cell of ``F``
+
+An admitted cell stays in the length of ``q`` until a matching takes it (a
+multicast cell until the claim of its last output). It stays stored until it
+is freed, and leaves its class and ``F`` ``ADMIT_FREE_DELAY`` cycles after the
+cycle in which its last beat is read out of the input buffer (for a multicast
+cell, the last beat of its last copy). ``ADMIT_FREE_DELAY`` is 3.
+
+Complete cells of one input start at least four cycles apart, so every cell
+of an input is counted in the verdict of the next one, and the verdicts of
+one input follow the rule cell by cell in arrival order. For example, with
+``P`` of 50, ``ALPHA_EXP`` of −1 and no matching taking cells of the class,
+back-to-back cells for one VOQ are admitted while ``n < (50 − n) / 2`` for the
+``n`` cells ahead of them, which is 17 cells. The 17th sees 16 cells against
+17, and the 18th sees 17 against 16.
+
+The pins bound these counts. A cell's last beat is read out of the input
+buffer before its first beat leaves an output, so a cell whose first beat (of
+its last copy) leaves an output in cycle ``d`` has left ``q`` by cycle ``d``
+and is no longer stored from cycle ``d − 1 + ADMIT_FREE_DELAY``. A cell that
+a framing error ends after its first beat may be counted from its cycle 6
+until ``ADMIT_FREE_DELAY`` cycles after the later of its cycle 6 and the cycle
+in which the ending beat reaches the internal cell stream. A core or register
+reset clears every count.
 
 Credits and port_up
 -------------------
@@ -373,7 +418,10 @@ When ``port_up`` rises, the ingress advertises ``LL_CREDITS`` credits for each
 active lossless class, one per cycle, in any order between classes. From then
 on it returns one credit per cell as given under "Errors and drops". At most
 one credit leaves per cycle, and credits that come due together are queued,
-never lost.
+never lost. The credit of a unicast cell that has been sent across the switch
+shows on ``rx_credit_*`` two cycles after its last beat is read out of the
+input buffer, when no other credit of the port is queued. A multicast cell's
+credit comes later, once its buffer is freed (see "Ordering").
 
 On the transmit side, the credit count of each class is loaded from
 ``TX_CREDITS`` when ``port_up`` rises, decremented by each cell sent in that
@@ -472,7 +520,10 @@ started to send is handled by the transmit side as in "Credits and port_up":
 if its first beat left before ``port_up`` fell it completes, and otherwise it
 is discarded and counted in ``FLUSH_DROPS`` of ``p`` and its class. When
 ``PORT_STATUS.DISABLED`` reads one, every flush drop of the sequence has been
-counted, so a counter read started after that includes them all.
+counted, so a counter read started after that includes them all. The
+exception is a copy for ``p`` of a multicast cell that is still behind the
+head of its queue, which is counted when the cell reaches the head (see
+"Multicast").
 
 Setting ``PORT_CTRL.ENABLE`` again during the sequence does not shorten it.
 The port comes back up only from step 4, once it is enabled and ``port_up``
@@ -497,6 +548,20 @@ cycles of handshake in both cases. The share of one matching in eight is
 checked by ``request_agg_drain_share_p8``. The two drain times follow from it
 and from the drain rate, and were not measured at the pins.
 
+A multicast cell is counted by the copies it loses, never by its buffer
+alone. Each copy taken from it for a port that is down (at arrival, when it
+reaches the head of its queue, or later) adds one to ``FLUSH_DROPS`` of its
+input and class, and a copy that was scheduled and then discarded by output
+queue ``p`` adds one to ``FLUSH_DROPS`` of ``p``. The clear of input ``p``
+adds one for each multicast cell it discards that still has a copy left to
+schedule. A cell whose every copy has been scheduled or taken away has left
+its queue, even if its input went down in the cycle after, so the clear does
+not count it, also when its read-outs finish during the drain. A multicast
+cell therefore adds at least one and at most its number of lost copies. For
+example, a cell of input 7 for outputs 1, 3 and 6 whose three copies are
+scheduled just before ports 7 and 1 go down adds exactly one, in
+``FLUSH_DROPS`` of port 1, when output queue 1 discards its copy.
+
 Multicast
 ---------
 
@@ -511,6 +576,12 @@ An output of the fanout that is down when the cell reaches the head of its
 queue, or that goes down before its copy is scheduled, gets no copy. The
 missing copy is counted once in ``FLUSH_DROPS`` of the input and class. A
 port that comes up again while the cell waits does not get the copy back.
+This holds for every cell queued when the port is disabled, including those
+still behind the head of their queue. The input notes, for each class and
+output, how many queued multicast cells name the disabled output, and each of
+them loses that output when it reaches the head, even if the port is up by
+then. Such a copy is counted when its cell reaches the head, which can be
+after ``PORT_STATUS.DISABLED`` is set.
 
 Multicast against unicast
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -570,20 +641,24 @@ Where requests meet on one resource, the outcome is:
 * A credit returned in the same cycle as a cell is sent in its class is
   counted, so the count moves by zero.
 
-The formal order proof (``make formal-order_bmc``) is bounded at 12 cycles
-and covers only the order mechanism of one input at four ports. It shows
-that a unicast cell is released to the scheduler only after every older
-multicast cell of its input and class that names its output has been
-claimed or removed for that output, and that from two cycles after its
-enqueue until it is dequeued its output is hidden from multicast heads of
-its class once those claims are in. The input buffer's queues, banks and
-multicast heads, the crossbar and the output queue are not part of the
-proof, and the unit's drain, quarantine and multicast reclaim inputs are
-tied off in it, so drops and reclaims are checked only in simulation. No
-formal proof covers the order from the input buffer to the output queue.
-The package takes ``MCQ_IB_CELLS`` and ``MCQ_DATA_W`` as defines so that
-such a proof can shrink the buffer and the beat, but its harness does not
-exist yet.
+Two bounded formal proofs at four ports cover ordering. The first
+(``make formal-order_bmc``, 12 cycles) covers only the order mechanism of
+one input. It shows that a unicast cell is released to the scheduler only
+after every older multicast cell of its input and class that names its
+output has been claimed or removed for that output, and that from two
+cycles after its enqueue until it is dequeued its output is hidden from
+multicast heads of its class once those claims are in. The second
+(``make formal-datapath_bmc``, 20 cycles) runs one whole input buffer with
+16 cells and 128-bit beats, from the cell stream to the read-out of both
+planes, with unicast cells only. It tags any two cells of one output and
+class and shows that the n-th matching that takes their queue reads out
+exactly the n-th cell admitted to it, on that matching's plane, beat by
+beat at the fixed read-out latency, once, and that an admitted cell becomes
+schedulable. Its 20 cycles reach both cells taken by consecutive matchings
+and the first two beats of the second cell's read-out. Multicast cells, the port flush, the quarantine of a queue,
+aborted cells, the crossbar and the output queue are outside both proofs,
+so drops after admission and order through the output side are checked
+only in simulation.
 
 The scheduler starts a matching every two cycles and each takes 14 cycles
 from its snapshot to its issue, so up to seven older matchings are in flight

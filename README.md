@@ -87,7 +87,10 @@ top-level tests of `make test` (8-port and 32-port builds):
   unicast request, so every input drains even when it is fully matched.
   Every discarded cell, and every multicast copy lost to a port that is
   down, is counted in `FLUSH_DROPS`, and the disabled input reports its
-  count in one event per class.
+  count in one event per class. A multicast cell queued before the disable
+  loses that output even when it reaches the head after the port is up
+  again, because each input marks how far its multicast queues reached at
+  the disable.
 - Link-pointer quarantine. A double-bit error in a next pointer freezes that
   queue alone: its requests are masked, arrivals for it are dropped, matches
   in flight read out empty and poisoned, and a background walk over the owner
@@ -190,8 +193,10 @@ tree:
 
 The flushed-count and last-snapshot checks and the early half of the
 multicast replies were reworked without a planted fault that reaches them.
-The request-aggregator bench never flushes and never issues, so a fault that
-stops the flush from clearing the counts passes `request_agg_drain_p8`.
+The request-aggregation bench runs disable sequences with issues in
+`request_agg_flush_p4` and `request_agg_flush_p8`, and a fault that stops the
+flush from clearing the counts fails `request_agg_flush_p4` on the bench's
+own model.
 
 The two scheduler checkers were also timed on their own at 32 ports, old
 against new, in a one-off bench (not kept in the repository) that drives
@@ -210,25 +215,94 @@ after 696 CPU seconds (its limit is now longer), and the 32-port C++ took
 2,493 CPU seconds, about 21 minutes on 2 cores, so CI on 2 cores comes to
 about 176 minutes against the limit of two hours (see Known issues).
 
+A second `perf` profile, of 2,000 cycles of `sim_speed` (load 0.9) on a
+16-port model, ran at 282 cycles per CPU second. The model was built by hand
+with the `top8` command line of the Makefile, `MCQ_NUM_PORTS=16` and
+`--prof-cfuncs`, and run under `perf record`.
+It put 9.9 % of the samples in the assertion-control query and about 18 % in
+the bound checkers together, led by the ingress order checker (4.2 %), the
+output-queue checker (2.0 %), the request-aggregator checker (1.9 %) and the
+counter-overflow checkers of the CSR block (1.7 %). The rest is the design
+itself, led by the request aggregator's pair logic (11.7 %), the ingress
+order unit (8.0 %) and the buffer read path (5.8 %). The same profile at 32
+ports is still to be taken. We reworked the ingress order checker, keeping every
+property:
+
+| Change | Work per cycle at 32 ports, before and after |
+| --- | --- |
+| Ingress order checker invariants kept as flopped verdicts per VOQ and evaluated again only for the outputs whose VOQs changed a count or flag, found from whole-array compares against the last cycle | 8,192 VOQ steps with six tests each to 1,024 output tests and eight VOQ steps for each changed output |
+| Ingress order checker moving and ready checks as whole-vector operations, the ready bound flopped with its counter | 8,192 VOQ steps to none |
+| Ingress order checker multicast counts (`named`, `taken`) written only in a cycle with a multicast enqueue, claim, removal or reclaim, on the class it names | 16,384 count steps to 32 per event at an input |
+
+| Check | Planted fault | Bench | Assertions that fired |
+| --- | --- | --- | --- |
+| `claims_behind_cells` (changed outputs only) | a claim counts twice in `claimed` instead of the claim and the removal | `ingress_buffer_order_p8`, `ingress_buffer_mcast_p8` | `claims_behind_cells` |
+| `release_after_multicast` (event-driven `named` and `taken`) | a unicast cell is released at enqueue with the claims one short of its barrier | `ingress_buffer_order_p8`, `ingress_buffer_mcast_p8`, `ingress_buffer_flush_order_p8` | `release_after_multicast` |
+| `ready_released` (bound flopped with its counter) | the walker never starts (`walk_go` held low) | `ingress_buffer_mcast_p8` | `ready_released` |
+
+The checks on the released counts (`released_in_queue`,
+`unblocked_all_released`, `blocked_has_frontier`) and `moving_is_blocked` go
+through the same changed-output path as `claims_behind_cells`, but no planted
+fault reached them first. A fault that leaves the walker's releases out of
+`released` fails the order benches on the testbench's own checks.
+
+The ingress buffer bench at 32 ports (256 VOQs), built at `-Os` from the old
+and the new checker and run one after the other on the loaded shared machine,
+took 10.9 and 6.8 CPU seconds for the 100,000 cycles of
+`ingress_buffer_random_p32` and 2.1 and 1.5 for `ingress_buffer_fill_p32`.
+That is about 40 µs a cycle for one input, so the 32 inputs of the 32-port
+model should save about 1.3 ms of its 9.5 ms a cycle, or some 15 CPU minutes
+of its 115. This is an estimate from the bench.
+
+The last run of a clean clone took 2,417 s of wall time on 8 cores for lint,
+elab and test, with synthesis runs beside it, and every test passed except
+the listed `review_mcast_alternate`. Its 32-port tests took 77 CPU minutes
+against 115 before, with the new checker and the other changes of this
+release together, and the 32-port C++ 53 CPU minutes. The register-block
+test benches, lint and the mutant stage were then run again in the same
+clone on the final tree, after a change to the counter block's address
+decode and to the mutant runner, and the input buffer's unit benches and
+8-port quarantine tests were run again after a change to its quarantine
+release pick. The mutant stage killed 40 rows and waived
+2 in 1,002 s of wall time and 4,565 CPU seconds. `.ci/times.py` schedules
+lint, elab and test at about 30 minutes on 8 quiet cores and 120 minutes on
+2, from 238.5 CPU minutes, and with the mutants CI comes to about 158
+minutes on 2 cores (see Known issues).
+
+We also measured the C++ optimisation level. gcc, run by hand on one 1.8 MB
+file of the 8-port model, compiled it in 12.7 CPU seconds at Verilator's
+`-Os`, 18.9 at `-O1`, 26.7 at `-O2` and 5.0 at `-O0`, so only `-O0` is
+cheaper to build. Unit benches built by `make` with `OPT_FAST=-O0` passed to
+Verilator's makefile (a change not kept) gave the trade. The 4-port CSR bench
+built in 44 CPU seconds instead of 106 but its tests ran 5.6 times longer
+(12.9 against 2.3 CPU seconds for three of them), and the 4-port
+matching-engine bench built in 33 instead of 38 and ran its tests five times
+longer. The 32-port matching-engine bench built in 329 CPU seconds instead of
+540 and ran its first four tests in 275 instead of 55, a net loss. The
+32-port model's tests take more CPU time than its C++, so `-O0`
+would cost more there than it saves, and the small benches gain at most a
+minute or two in all, so every model stays at `-Os`.
+
 ## Measured results
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
-| Zero-load latency, last beat in to first beat out | at most 80 cycles | 38 to 44 cycles over all 1,024 pairs | `test` (`latency`, one pair in seven) and `perf` (`latency_all_pairs`) |
-| Mean total queue, uniform Bernoulli unicast, N = 4, 8, 16, 32 at λ = 0.5, 0.8, 0.9, 50,000 slots | at most 5Nλ/(2(1−λ)) and 5 × OQ | met at all 12 points, 0.89 to 1.11 × the OQ model (N = 32: 8.5, 46.8 and 117.2 cells against bounds of 80, 320 and 720), measured before the live holds and the multicast order mechanism were added | `perf` (`perf_queue_n*`) |
+| Zero-load latency, last beat in to first beat out | at most 80 cycles | 39 to 40 cycles (mean 39.54) over 147 pairs, one in seven, at 32 ports; 38 to 44 over all 1,024 pairs in an older `perf` run whose cells overlapped (Known issues) | `test` (`latency`), `perf` (`latency_all_pairs`) |
+| Mean total queue, uniform Bernoulli unicast, N = 4, 8, 16, 32 at λ = 0.5, 0.8, 0.9, 50,000 slots | at most 5Nλ/(2(1−λ)) and 5 × OQ | met at all 12 points, 0.89 to 1.11 × the OQ model (N = 32: 8.5, 46.8 and 117.2 cells against bounds of 80, 320 and 720), measured before the live holds and the multicast order mechanism were added, N = 32 at λ = 0.9 measured again below | `perf` (`perf_queue_n*`) |
 | Mean total queue, N = 8, λ = 0.9, 50,000 slots on the 8-port build, round-robin and queue-proportional starter | at most 180 and 5 × OQ | 28.83 and 27.89 cells (1.03 and 1.00 × the OQ model fed the same arrivals) | `perf` (`perf_queue_p8_n8_l090`, `perf_queue_p8_n8_l090_qps`) |
 | Mean total queue, N = 4, λ = 0.8 and 0.9, 50,000 slots on the 8-port build, round-robin | at most 40 and 90, and 5 × OQ | 10.11 and 18.13 cells (2.02 and 1.48 × the OQ model) | `perf` (`perf_queue_p8_n4_l080`, `perf_queue_p8_n4_l090`) |
+| Mean total queue, N = 32, λ = 0.9, 50,000 slots, round-robin and queue-proportional starter | at most 720 and 5 × OQ | 113.14 and 115.82 cells (0.90 × the OQ model fed the same arrivals, 125.80 and 127.99) | `perf` (`perf_queue_n32_l090`, `perf_queue_n32_l090_qps`) |
 | Mean total queue, N = 32, λ = 0.9, 2,000 slots, round-robin and queue-proportional starter | at most 720 and 5 × OQ | 115.87 and 117.08 cells (the OQ model fed the same arrivals gives 128.32 and 129.56) | `test` (`perf_queue_n32_l090_short`, `perf_queue_n32_l090_short_qps`) |
 | Mean total queue, N = 8, λ = 0.9, 2,000 slots, round-robin and queue-proportional starter | at most 180 and 5 × OQ | 28.29 and 27.74 cells (OQ model 27.67) | `test`-style runs of `perf_queue` at 8 ports |
 | Delivered throughput, λ = 0.95, 200,000 slots, uniform, diagonal and hot-spot | at least 99.5 %, no lossless drop | 100 % of about 6.08 million cells on each pattern after the drain, no lossless drop, measured before this release's scheduler changes | `perf` (`perf_tput_*`) |
-| Single cells of one input for three outputs | one per matching (2 cycles) | 2.52 cycles apart on average at 32 ports, worst 5.25 (round-robin); 2.97 at 8 ports, 2.50 with the starter | `test` (`review_three_single_cells`) |
+| Single cells of one input for three outputs | one per matching (2 cycles) | three consecutive matchings in each of 24 trials at 32 ports with either starter (2.00 cycles apart, worst 2.00), the first in the matching that takes reference cells to the same outputs | `test` (`review_three_single_cells`, `review_three_single_cells_qps`) |
 | Multicast share at one saturated output, `MCAST_WEIGHT` 0, 1, 3 | 0, 1/2, 3/4 (doc/interface.rst, Multicast) | 0.0000, 0.5000, 0.7502 | `test` (`mcast_weight`) |
 | Multicast to every port with half the outputs back-pressured, 8 ports | free half served at once | copies to the free half 36 cycles after arrival, unicast to the free half at 99.9 % of its arrival rate | `test` (`mcast_half_blocked`) |
 | Unicast and multicast alternating on one output | near line rate | 0.54 of the line rate at load 0.95, 59.8 % of the offered load delivered (missed, see Known issues) | `test` (`review_mcast_alternate`) |
 | Other outputs while all inputs send to one output whose downstream credits are held at zero | keep their throughput | at worst 98.63 % of offered load (32 ports), 99.71 % (8 ports), no lossless drop, stalled cells drain in order | `test` (`lossless_hotspot_stall`, `lossless_hotspot_stall8`) |
 | DWRR shares, quanta 1:2:3:4 | configured shares | 0.100, 0.200, 0.300, 0.400 | `test` (`classes`) |
 | Pacing at 25, 100, 200 Gb/s | configured rate | 24.99, 100.02, 200.01 Gb/s | `test` (`pacing`) |
-| Simulation speed of the 32-port model | none | about 104 cycles per CPU second with multicast, the flush and quarantine and their checkers (430 before multicast), measured on a loaded machine | `test` (`sim_speed`) |
+| Simulation speed of the 32-port model | none | 179 cycles per CPU second at load 0.9 with every checker (104 in the previous release, 430 before multicast), measured on a loaded machine | `test` (`sim_speed`) |
 
 Unit synthesis, ASAP7 RVT slow corner, 2.353 ns, before layout, with 20 % of
 the period as input and output delay on unit ports. The top is timed unit by
@@ -236,39 +310,66 @@ unit. `syn/README.rst` lists which unit ports are registered on each side and
 the links with logic on both sides, with their figures.
 
 The 32-port figures (`make synth`) are from the last full-size runs. The
-input-buffer row predates the multicast and order logic, and the engine row
-predates this release's scheduler changes. The request-aggregation row is
+input buffer of this release first missed 2.353 ns by 2,211 ps
+(240,497 cells). Its worst paths ran through the quarantine release pick, a
+loop over the 264 queues that mapped onto a chain of about 130 AND-OR cells
+into `release_voq`. The pick is now a log-depth tree (the round-robin pick
+from queue 0 and an OR encoder), and the buffer meets the period with 8 ps
+to spare (`make synth-mcq_ingress_buffer`, 38 minutes, 1.7 GB). Its worst
+path still ends at `release_voq`, which leaves through the 470 ps output
+delay, so that link to request aggregation has almost no margin. The request-aggregation row is
 read from its timing report, with the boundary report still running. The crossbar row
 is from this release, read from its timing report: the run was stopped in its
 per-port boundary report after about 40 minutes, so `make synth` has no
 summary line for it, and the boundary report now takes one search per bus.
-Its OpenSTA run held 1.2 GB when stopped. The multicast scheduler has no
-32-port figure.
+Its OpenSTA run held 1.2 GB when stopped. The multicast scheduler's
+32-port run first stopped in slang's loop-unroll limit and with the
+wrapper's firm-hold input unconnected. Both are fixed, and the run on the
+changed flow was stopped after 45 minutes, still in the generic ABC pass
+inside Yosys's `synth` (3 GB), the step that also held up the engine's
+starter.
+
+The engine row comes from `make synth-mcq_match_engine` in three parts, because
+no single run finished on the shared machine. The iteration, completion and
+store blocks are from a run stopped while it mapped the starter's draw (it
+had mapped them in 45 minutes at about a tenth of a core). The starter's
+three blocks were then mapped alone with the flow's settings at 32 ports in
+67 s, and the engine around all six netlists with the flow's own script in
+17 minutes, timed by `syn/sta_unit.tcl`. The worst path runs from the live
+mask through the starter's acceptance into the engine. OpenSTA reports 1,712
+slew and 3 capacitance violations (slews up to 861 ps against 320 ps), 1,504
+of them on pins of the starter's acceptance blocks, whose inputs fan out inside the kept blocks where the engine's
+mapping does not see them, so layout must buffer them. Its boundary report
+was still running when the row was written.
 
 | Unit | Worst setup slack | Cells | Flops | RAM macros |
 | --- | --- | --- | --- | --- |
-| `mcq_ingress_port` | +1613 ps | 4,565 | 1,168 | 0 |
-| `mcq_admission` | +841 ps | 3,614 | 372 | 0 |
-| `mcq_ingress_buffer` | +759 ps | 90,701 | 12,824 | 72 |
+| `mcq_ingress_port` | +1613 ps (this release) | 4,565 | 1,168 | 0 |
+| `mcq_admission` | +886 ps (this release, free record registered) | 3,703 | 382 | 0 |
+| `mcq_ingress_buffer` | +8 ps (this release, 1.7 GB peak) | 242,376 | 31,347 | 76 |
 | `mcq_crossbar` | +1530 ps | 1,807,672 | 34,826 | 0 |
 | `mcq_output_queue` | +967 ps (this release) | 49,127 | 7,238 | 12 |
-| `mcq_egress_sched` | +810 ps | 7,667 | 1,241 | 0 |
+| `mcq_egress_sched` | +810 ps (this release) | 7,720 | 1,248 | 0 |
 | `mcq_csr` | +722 ps (this release, 1.4 GB peak) | 138,853 | 27,121 | 18 |
-| `mcq_match_engine` | +576 ps (before the live holds and the starter) | 502,681 | | |
+| `mcq_match_engine` | +154 ps (this release, assembled run, see below; 1.6 GB peak in Yosys) | 865,234 | 82,355 | 0 |
+| `mcq_mcast_sched` | no figure (run unfinished, see above) | | | |
 | `mcq_request_agg` | +442 ps (this release, rows timed as a Liberty model) | 1,028,145 | 57,475 | 0 |
 
 The same flow on this release at 8 ports (`make synth SYNTH_PORTS=8`), which
 is not a substitute for the 32-port figures. The crossbar's figure is timed
 with its output multiplexer as a timing model (`syn/README.rst`). The
 admission, multicast, egress and CSR rows are after the registered port
-state and the late gating of the multicast grants.
+state and the late gating of the multicast grants. The multicast
+scheduler's synthesis wrapper had left its firm-hold input unconnected
+before this release's run, which gave 33,231 cells.
 
 | Unit | Worst setup slack | Cells | Flops | RAM macros |
 | --- | --- | --- | --- | --- |
 | `mcq_ingress_port` | +1607 ps | 3,399 | 1,118 | 0 |
 | `mcq_admission` | +878 ps | 3,576 | 364 | 0 |
-| `mcq_ingress_buffer` | +535 ps | 87,619 | 9,768 | 76 |
-| `mcq_mcast_sched` | +427 ps | 33,231 | 4,223 | 0 |
+| `mcq_ingress_buffer` | +602 ps (with the write register) | 93,324 | 11,151 | 76 |
+| `mcq_mcast_sched` | +428 ps (with the firm holds connected) | 39,750 | 5,190 | 0 |
+| `mcq_match_engine` | +652 ps (starter as kept blocks, 366 MB peak) | 59,088 | 6,207 | 0 |
 | `mcq_request_agg` | +527 ps | 65,649 | 4,184 | 0 |
 | `mcq_crossbar` | +1668 ps | 116,532 | 8,586 | 0 |
 | `mcq_output_queue` | +988 ps | 49,005 | 7,238 | 12 |
@@ -294,28 +395,6 @@ in `dv/top/README.rst`.
   always gets a free matching, which costs one matching in eight for all
   unicast traffic during step 3 and not only for the inputs that drain. The
   bound of about 16 cycles per drained cell is reasoned, not measured.
-- Two stress tests count one flush drop too many in one class:
-  `stress_disable_8p` (class 2, 91 against at most 90, when ports 3, 0, 6
-  and 4 are disabled together) and `stress_ecc_8p` (class 1, 74 against 73).
-  The per-port counts are each within their bounds, so the pins do not name
-  the cell. Suspects, reasoned and not traced: a multicast cell of a disabled
-  input counted both for a removed copy and by the input's clear, or a
-  multicast cell whose last copy was read out during the drain.
-- Cells queued before a disable of their output can leave that output after
-  the port comes back up (`stress_all_flap_8p`).
-  doc/interface.rst (Multicast) says that a copy for a port that went down stays
-  lost. We take these to be multicast cells that were behind the head of
-  their queue at the disable, because the scheduler removes a down port only
-  from heads, and by the time such a cell reaches the head the port is up
-  again. This is reasoned from the pins, not traced. The fix we intend keeps
-  a mark per class and output of the multicast cells queued at the disable
-  and removes the output from each of them at the head; it is not in this
-  release.
-- The input buffer still writes its banks in the cycle a beat is placed, so
-  its worst path at 8 ports runs from the admission verdict to the bank
-  write enables. A version that registers the bank write had 479 ps of
-  slack at 8 ports but failed `ingress_buffer_random_p8` (a schedulable count
-  of 13 against 15 queued cells), so it is not in the design.
 - Unicast and multicast cells alternating on one output reach 0.54 of the
   line rate (59.8 % of a 0.95 load delivered), against the review's target
   of the offered load (`review_mcast_alternate`). Two attempts were made
@@ -324,67 +403,124 @@ in `dv/top/README.rst`.
   the claim, and the release walker waits for the link read port behind the
   head pop. Letting the walker go ahead of the pop, or a speculative release
   masked live until the claim, are the next steps.
-- With the queue-proportional starter, the single cells of one input for
-  three outputs leave 4.09 cycles apart on average at 32 ports (worst
-  22.75), above the limit of 4 in `review_three_single_cells_qps`.
-  Round-robin gives 2.52 at 32 ports. It does not show at 16 ports (3.11
-  with the starter, 2.85 round-robin) or in the engine bench at 32 ports, and
-  the two tests draw different inputs and outputs from their seeds, so the
-  cause is not yet known.
-- The 32-port queue and throughput figures of `make perf` were measured
-  before the live holds, the starter and multicast were added and have not
-  been measured again: the 32-port model did not get built on the shared
-  machine. The queue-proportional figure at N = 32 and λ = 0.9 is not
-  measured. At N = 4 on the 8-port build the mean queue is 1.5 to 2 times
+- The zero-load latency runs used to send each isolated cell as soon as no
+  cell was pending, but a cell counts as pending only from its last beat in,
+  so cells overlapped and the last one was never timed. They now wait for
+  each cell's delivery. `latency_all_pairs` of `make perf` has not been run
+  since, so its figure in Measured results is from the old wait. The
+  earlier form of `review_three_single_cells` timed its cells against pair
+  latencies taken the old way and reported the queue-proportional starter
+  4.09 cycles apart where the cells left one matching apart. It now times
+  them against reference cells released to the same outputs.
+- Of the 32-port queue and throughput figures of `make perf`, only N = 32
+  at λ = 0.9 (both starters) has been measured on this release. The other
+  queue points and the throughput runs date from before the live holds, the
+  starter and multicast. At N = 4 on the 8-port build the mean queue is 1.5 to 2 times
   the OQ model's (both targets met), against 0.9 in the older 32-port
   runs; the cause is not known.
-- 32-port timing is missing for the multicast scheduler, the input buffer
-  with its multicast, order, flush and quarantine logic (about 14,000 flops
-  per input, above the architecture's 8,000), and, for this release, the
-  egress, admission and ingress port. The match engine's 32-port run was
-  still mapping the queue-proportional starter after two hours. Request
+- 32-port timing: the multicast scheduler has no 32-port figure (its run
+  was stopped after 45 minutes in Yosys's generic ABC pass). The input buffer meets 2.353 ns with only 8 ps to spare
+  (about 31,000 flops per input, see below), its worst path ending at
+  `release_voq`. The match engine meets 2.353 ns at
+  32 ports (+154 ps) in a run assembled from three parts, and
+  `make synth-mcq_match_engine` has not finished in one run. Request
   aggregation meets 2.353 ns at 32 ports (+442 ps) but takes about 1,000
   cells per input-output pair (1,028,145 in all, a row 32,041). A pair synthesized alone
   shows where they go: about 450 cells for the eight class counts, their
   snapshot registers and selection, about 210 for the class ranking, about
   335 for counting the matched holds of each class over eight slots, and
   about 170 for the clear test. Every class needs its own hold count for the
-  request rule to stay exact, so the unit stays large. Two links between
-  units still have logic on both sides (`syn/README.rst`): the engine's
+  request rule to stay exact, so the unit stays large. One link between
+  units still has logic on both sides (`syn/README.rst`): the engine's
   `late_in_free` passes through the multicast scheduler's late fill (about
-  1 ns at 8 ports), and the input buffer's free path into admission
-  (`free_epoch` 1,089 ps at 8 ports against admission's 964 ps).
+  1 ns at 8 ports, and it cannot be registered earlier within the engine's
+  latency limit).
+- The input buffer holds about 30,800 flops per input at 32 ports. The
+  architecture budgets about 8,000 for the order counts and barriers, and
+  those three arrays alone take 8,448. We counted the flop bits with Yosys
+  (`read_slang` of `mcq_ingress_buffer_syn` at `MCQ_NUM_PORTS=32` with the
+  ASAP7 macros, then `proc` and `opt_clean`, before any optimization). That
+  count is a one-off command, not a make target. The RAM arrays of 4,096
+  bits or less, which the wrappers build from flops, are added from their
+  sizes.
+
+  | Part | Flops | Largest pieces |
+  | --- | --- | --- |
+  | order (`mcq_ingress_order`) | 17,975 | `enqueued`, `claimed`, `released`, `front_barrier` and `stale_mark`, 2,816 each, `front_addr` 2,560, five per-VOQ bits 1,280 |
+  | queues (`mcq_ingress_buffer_queue`) | 8,456 | head and tail RAMs 2,560 and 2,640 (flops under the wrapper limit), `voq_len` 2,816 |
+  | read-out | 1,289 | beat registers 1,038 |
+  | multicast heads and references | 1,130 | fanouts 256, reference table 416 |
+  | write path | 722 | skid beat 576 |
+  | reclaim | 623 | quarantine and cover masks 528 |
+  | flush | 320 | pending counts 104 |
+  | allocator, events, glue | 264 | |
+
+  Nothing was moved into a RAM in this release. Each per-VOQ array is at
+  most 2,816 bits, below the 4,096 bits at which the wrappers use a macro,
+  so moving one array alone saves nothing. The head and tail RAMs could be
+  forced onto `fakeregfile` tiles by a wrapper parameter, which saves about
+  5,200 flops with no change to their ports. `front_addr` is read once per
+  cycle by the release walker and written by an install or a walker step,
+  so it fits a one-read one-write RAM on regfile tiles too (another 2,560),
+  provided a one-entry buffer delays an install that meets a walker step in
+  the same cycle. `enqueued`, `claimed`, `front_barrier`, `released`,
+  `stale_mark` and `voq_len` are read for every VOQ in every cycle
+  (readiness, the order masks, the stale mark and the drain choice) and
+  must stay in flops in this scheme.
 - Formal (`make formal`): every proof is bounded. Matching validity and
   maximality (over the requests no older matching can take, with a free
   multicast scheduler) reach 19 cycles, which checks only the first two
   matchings after a reset. The one-cell-VOQ property reaches 20 cycles. The
-  order proof covers only the order mechanism of one input (12 cycles), not
-  the datapath from input buffer to output queue, and it ties off that
-  unit's drain and quarantine inputs. The real multicast scheduler is
+  order proof of the order mechanism alone reaches 12 cycles and ties off
+  that unit's drain and quarantine inputs. The datapath order proof runs one
+  whole input buffer (16 cells, 128-bit beats) to 20 cycles, which holds two
+  tagged cells of one flow admitted and taken by consecutive matchings, the
+  first read out whole and the second's first two beats. It has unicast
+  cells only, no flush, no quarantine and no aborts, and it ends at the
+  buffer's read-out, so the crossbar and the output queue have no order
+  proof. The real multicast scheduler is
   proved to 20 cycles only with heads on two inputs in one class, which
   reaches one late fill, and the engine with it to 17 cycles, which ends
   before the first issue that carries a multicast claim. k-induction does not close on the matching or VOQ
   harnesses, and the invariants added so far and the state each induction
   step now starts from are listed in `formal/README.rst` with the run
   times.
-- Mutants: m009 is killed by `csr_short_reset_p4`, m016 and m018 are waived
+- Mutants: m009 is killed by `csr_short_reset_p4`, m018 and m059 are waived
   with eqy equivalence proofs, and m017 and m019 left the table because they
-  do not build. m027 in admission is equivalent but over the two-waiver
-  limit, so the ingress share stays out of CI. The starter's rows m031 to
-  m043 are killed by the engine bench, except m036, whose line (a reset that
-  had no effect) was taken out of the design.
-- CI time: the last full run of a clean clone scheduled lint, elab and
-  test at about 39 minutes on 8 quiet cores against the aim of 15, and CI at
-  about 176 minutes on 2 cores including the mutants against the limit of
-  two hours (Build and test). The 32-port model costs most of it: 69 CPU
-  minutes of C++ and 115 CPU minutes of tests. A profile of the 32-port model is still needed to find where its
-  cycles go. The next candidates are the per-VOQ scans of the ingress order
-  checker, which grow with the square of the port count, and the two
-  assertion-control calls per assertion and cycle.
+  do not build. m016 was an equivalent width until the counter block took
+  its port fields at that width instead of fixed slices, and it is now
+  killed by `csr_counters_p32`. Rows whose lines are gone: m027 (a reset of
+  admission's verdict flag, which is read only inside a cell), m036 (a
+  reset in the starter), m049, m051 and m052 (resets of multicast-scheduler
+  registers that no reader sees before they are rewritten), all taken out of
+  the design because they had no effect. m014 lost its line when the credit
+  pins were registered, m045 when a spent multicast head was let move on
+  while its input goes down, and m031 to m039, m042 and m043 when the
+  starter was split into its draw and acceptance blocks, whose own rows are
+  m054 to m061. The multicast scheduler's rows m044 to m053 are killed by
+  `mcast_sched_random_p4` and `mcast_sched_share_w3_p8`. Every unit's share
+  is now in CI.
+- CI time: the last run of a clean clone (Build and test) scheduled lint,
+  elab and test at about 30 minutes on 8 quiet cores against the aim of 15
+  and 120 minutes on 2, and its mutant stage took 4,565 CPU seconds, about
+  38 minutes on 2 cores, so CI on 2 cores comes to about 158 minutes
+  against the limit of two hours. This is the third attempt to bring it
+  down (split C++ and shared models, cheaper scheduler checkers, a cheaper
+  ingress order checker). The 32-port model still costs most of it: 53 CPU
+  minutes of C++ and 77 CPU minutes of tests. The mutant stage grew with the
+  multicast-scheduler and ingress shares. A 16-port profile puts about two
+  thirds of the simulation in the design itself, so the checkers alone
+  cannot close the gap, and the 32-port profile is still to be taken.
+  Compiling the generated C++ at `-O1` or `-O2` takes longer than at `-Os`,
+  and `-O0` runs the tests about five times slower.
 - `make elab` reads the design at 16 and 4 ports. The 32-port run
   (`make elab-p32`) is not part of CI.
 - The bound checkers are not gated until the first reset has acted, so they
   report failures on the random state of the first two cycles. The top-level
   testbench counts those and fails only on assertions after the reset.
-- The lossy admission audit allows 16 cycles for the sampling point that the
-  specification leaves open, and multicast cells are not audited.
+- The admission audit judges every cell on the counts of its sample cycle,
+  but the pins do not show when a matching takes a cell or when its buffer
+  is freed. An admission above the threshold is therefore caught only while
+  a test holds the class with a zero `OQ_LIMIT`, and the sample cycle and
+  `ADMIT_FREE_DELAY` of the specification are checked only through the
+  order of the verdicts of one input, not cycle by cycle.
