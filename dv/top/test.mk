@@ -135,3 +135,8 @@ $(eval $(call mcq_top_test,review_qps_full_oq,top8,+seed=review_qps_full_oq_8p +
 $(eval $(call mcq_top_test,review_mcast_two_classes,top8,+seed=review_mcast_two_classes_8p))
 $(eval $(call mcq_top_test,review_mcast_free_list,top8,+seed=review_mcast_free_list_8p))
 $(eval $(call mcq_top_test,mcast_claim_coincidence,top8,+seed=mcast_claim_coincidence_8p))
+# Register changes at run time: class enable and map under traffic, reserve overcommit, pacer accumulator, a port flapping under held multicast cells
+$(eval $(call mcq_top_test,class_runtime,top8,+seed=class_runtime_8p))
+$(eval $(call mcq_top_test,reserve_overcommit,top8,+seed=reserve_overcommit_8p))
+$(eval $(call mcq_top_test,pacing_burst,top8,+seed=pacing_burst_8p))
+$(eval $(call mcq_top_test,mcast_flap_held,top8,+seed=mcast_flap_held_8p))

@@ -1044,6 +1044,10 @@ void test_review_qps_full_oq(Env& env, const TestArgs& args);
 void test_review_mcast_two_classes(Env& env, const TestArgs& args);
 void test_review_mcast_free_list(Env& env, const TestArgs& args);
 void test_mcast_claim_coincidence(Env& env, const TestArgs& args);
+void test_class_runtime(Env& env, const TestArgs& args);
+void test_reserve_overcommit(Env& env, const TestArgs& args);
+void test_pacing_burst(Env& env, const TestArgs& args);
+void test_mcast_flap_held(Env& env, const TestArgs& args);
 
 const TestEntry* find_test(const std::string& test) {
     static const std::vector<TestEntry> table = {
@@ -1092,6 +1096,10 @@ const TestEntry* find_test(const std::string& test) {
         {"review_mcast_two_classes", true, test_review_mcast_two_classes},
         {"review_mcast_free_list", true, test_review_mcast_free_list},
         {"mcast_claim_coincidence", true, test_mcast_claim_coincidence},
+        {"class_runtime", true, test_class_runtime},
+        {"reserve_overcommit", true, test_reserve_overcommit},
+        {"pacing_burst", true, test_pacing_burst},
+        {"mcast_flap_held", true, test_mcast_flap_held},
     };
     const TestEntry* best = nullptr;
     size_t best_length = 0;
