@@ -147,6 +147,8 @@ void test_class_runtime(Env& env, const TestArgs& args) {
         const uint64_t off = quiet_write(env, reg::kClassEnable, config.class_enable & ~bit,
                                          [&] { config.class_enable &= ~bit; });
         windows.push_back({cls, off, kNever});
+        std::printf("INFO round %d: CLASS_ENABLE write clearing class %d completed in cycle %llu\n", round, cls,
+                    static_cast<unsigned long long>(off));
         env.run(static_cast<uint64_t>(env.rng.range(600, 1200)));
         const uint64_t on = quiet_write(env, reg::kClassEnable, config.class_enable | bit,
                                         [&] { config.class_enable |= bit; });
@@ -298,6 +300,7 @@ void test_reserve_overcommit(Env& env, const TestArgs&) {
     const uint64_t held_from = env.cycle + 40;
     env.run(40);
     const int input = 2, output = 6, cells = 30;
+    const uint64_t missing_before = env.scoreboard.missing[input][1];
     for (int k = 0; k < cells; ++k) env.make_cell(input, output, 1);
     env.run_until([&] { return env.up[input].idle(); }, 4000);
     env.run(200);
@@ -305,7 +308,7 @@ void test_reserve_overcommit(Env& env, const TestArgs&) {
     set_oq_limit(env, 1, 256);
     steps::finish(env);
     const int want = admitted_while_held(cells, 0, 0, 0, params);
-    const int seen = cells - static_cast<int>(env.scoreboard.missing[input][1]);
+    const int seen = cells - static_cast<int>(env.scoreboard.missing[input][1] - missing_before);
     std::printf("MEASURE reserve_overcommit: %d of %d held lossy cells admitted with a pool of 50, rule gives %d\n", seen,
                 cells, want);
     env.require(seen == want, "held lossy cells admitted after the overcommit ended differ from the rule");
