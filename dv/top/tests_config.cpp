@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <map>
 #include <sstream>
 
 #include "env.h"
@@ -514,13 +515,42 @@ void test_mcast_flap_held(Env& env, const TestArgs&) {
     auto involved = [&](const Expected& cell) {
         return cell.arrival < disabled_at && (cell.dest == flap || cell.src == flap);
     };
-    for (const Expected& cell : env.scoreboard.drop_pending_if(involved, "flushed by a port disable")) {
+    const std::vector<Expected> dropped = env.scoreboard.drop_pending_if(involved, "flushed by a port disable");
+    for (const Expected& cell : dropped) {
         ++env.model.predicted.per_class[cell.src][cell.cls][reg::kFlushDrops];
         if (!cell.mcast) env.admission.on_discarded(cell.key, env.cycle);
         ++lost;
     }
     std::printf("INFO %llu copies and cells lost to the disable of port %d\n", static_cast<unsigned long long>(lost), flap);
     env.require(lost == 11, "the held cells should lose 11 copies and cells, the scoreboard holds " + std::to_string(lost));
+
+    // Once DISABLED reads one, a counter read includes every flush drop except
+    // the copies of multicast cells still behind the head of their queue.
+    // Every held multicast cell names port 5, so the head of each queue is
+    // the oldest dropped copy of its input and class.
+    std::map<std::pair<int, int>, std::pair<uint64_t, uint64_t>> bounds;  // input and class: least, most
+    std::map<std::pair<int, int>, uint64_t> head;
+    for (const Expected& cell : dropped) {
+        if (!cell.mcast) continue;
+        auto found = head.find({cell.src, cell.cls});
+        if (found == head.end() || (cell.key & 0xffffffffu) < (found->second & 0xffffffffu))
+            head[{cell.src, cell.cls}] = cell.key;
+    }
+    for (const Expected& cell : dropped) {
+        auto& b = bounds[{cell.src, cell.cls}];
+        ++b.second;
+        if (!cell.mcast || head[{cell.src, cell.cls}] == cell.key) ++b.first;
+    }
+    for (const auto& entry : bounds) {
+        const int src = entry.first.first, cls = entry.first.second;
+        const uint64_t seen = env.read_counter(reg::class_counter(src, cls, reg::kFlushDrops));
+        std::printf("MEASURE mcast_flap_held: FLUSH_DROPS of input %d class %d reads %llu once DISABLED is set, %llu to %llu expected\n",
+                    src, cls, static_cast<unsigned long long>(seen), static_cast<unsigned long long>(entry.second.first),
+                    static_cast<unsigned long long>(entry.second.second));
+        if (seen < entry.second.first || seen > entry.second.second)
+            env.error("FLUSH_DROPS of input " + std::to_string(src) + " class " + std::to_string(cls) +
+                      " once DISABLED is set: " + std::to_string(seen));
+    }
 
     // Enabled again before the held cells reach the head: new cells reach port 5 behind new multicast cells
     env.enable_ports({flap});
