@@ -419,9 +419,25 @@ void test_pacing_burst(Env& env, const TestArgs& args) {
     span_check(after, starts.size() - 1, reg::kRate100, "100 Gb/s after the change");
     env.fail_if_errors();
 
-    // The downstream count is whole after the bursts, in which credits came
-    // back one to four cycles after each cell, so with the receiver holding
-    // every credit exactly TX_CREDITS cells leave
+    // Back-to-back cells whose credits come back in the cycle after their
+    // last beat, which is the cycle in which the next cell of the class starts
+    env.write(reg::port_base(output) + reg::kRateInc, reg::kRateUnlimited);
+    config.ports[output].rate_inc = reg::kRateUnlimited;
+    env.down[output].credit_delay_min = 0;
+    env.down[output].credit_delay_max = 0;
+    env.run(400);
+    burst(5);
+    if (!wait_starts(backlog, 20000)) throw TestFailure("the back-to-back cells did not leave");
+    size_t coincident = 0;
+    for (size_t k = 1; k < starts.size(); ++k) coincident += starts[k] - starts[k - 1] == kBeats;
+    std::printf("MEASURE pacing_burst: %zu of %zu cells started in the cycle of the credit for the cell before\n",
+                coincident, starts.size() - 1);
+    env.require(coincident >= starts.size() / 2, "too few cells met a returning credit");
+    env.down[output].credit_delay_min = 1;
+    env.down[output].credit_delay_max = 4;
+
+    // The downstream count is whole after the bursts, so with the receiver
+    // holding every credit exactly TX_CREDITS cells leave
     if (!env.run_until([&] { return env.down[output].quiet(); }, 2000))
         throw TestFailure("the receiver did not return its credits");
     env.down[output].withhold = true;
