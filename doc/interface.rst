@@ -1005,8 +1005,8 @@ Counter ``k`` of port ``p`` and class ``c`` is at 0x4000 + 8 × (64 × ``p`` +
      - ``OQ_POISON_DROPS``
      - cells with an uncorrectable error dropped at output ``p``
    * - 7
-     - reserved
-     - reads zero
+     - unused
+     - reads zero, and an access completes without ``pslverr``
 
 Counter ``k`` of port ``p`` is at 0x8000 + 8 × (8 × ``p`` + ``k``).
 

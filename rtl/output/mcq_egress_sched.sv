@@ -261,9 +261,11 @@ module mcq_egress_sched
   end
 
   // Start. The cycle after a start is skipped, because the choice shown in
-  // it was made before the start took its credit and deficit.
+  // it was made before the start took its credit and deficit. The choice is a
+  // cycle old, so a class cleared in CLASS_ENABLE since is masked here.
   assign pacer_ready = (pacer >= ONE_CELL);
-  assign oq.read_valid = choice_valid && pacer_ready && port_up && !start_seen;
+  assign oq.read_valid = choice_valid && pacer_ready && port_up && !start_seen
+      && cfg.glb.class_enable[choice_class];
   assign oq.read_class = choice_class;
   assign start = oq.read_valid && oq.read_ready;
 

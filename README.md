@@ -395,14 +395,6 @@ in `dv/top/README.rst`.
   always gets a free matching, which costs one matching in eight for all
   unicast traffic during step 3 and not only for the inputs that drain. The
   bound of about 16 cycles per drained cell is reasoned, not measured.
-- Clearing a class in `CLASS_ENABLE` under traffic trips the egress
-  scheduler's own checker (`a_start_class_enabled`) one cycle after the
-  write completes, on an output that starts a cell of that class (test
-  `class_runtime`, twice in its 8 rounds). At the pins that cell starts 7
-  cycles after the write, which the specification allows, because a write
-  may take four cycles to reach the units. In a local build where the
-  assertion was not fatal, the rest of the test passed. Either the checker or the scheduler reads the
-  enable at the wrong time; which one has not been decided.
 - Unicast and multicast cells alternating on one output reach 0.54 of the
   line rate (59.8 % of a 0.95 load delivered), against the review's target
   of the offered load (`review_mcast_alternate`). Two attempts were made
