@@ -9,6 +9,9 @@ from pathlib import Path
 
 VERILATOR_CPU = re.compile(r"- Verilator: Walltime .*; cpu ([0-9.]+) s")
 SLOW_BUILDS = ("top32", "top8")
+# run.py runs the equivalence proofs in half the job slots, each as eqy -j 2.
+# A proof is counted as serial, because its partitions need not overlap.
+PROOF_SLOT_CORES = 2
 
 
 def child_seconds(path):
@@ -20,33 +23,47 @@ def child_seconds(path):
     return sum(int(minutes) * 60 + float(seconds) for minutes, seconds in fields)
 
 
+def read_build(folder):
+    """(Verilator, C++) seconds of one model folder, or None without times."""
+    times = folder / "build.times"
+    if not times.exists():
+        return None
+    total = child_seconds(times)
+    log = folder / "build.log"
+    verilate = 0.0
+    if log.exists():
+        found = VERILATOR_CPU.findall(log.read_text(errors="replace"))
+        verilate = float(found[-1]) if found else 0.0
+    return (verilate, max(0.0, total - verilate))
+
+
 def read_builds(build, folders):
     """Verilator and C++ seconds of the given models and the run-time library."""
     builds = {}
     for name in sorted(folders) + ["verilator_runtime/main", "verilator_runtime/exe"]:
-        folder = build / name
-        times = folder / "build.times"
-        if not times.exists():
-            continue
-        total = child_seconds(times)
-        log = folder / "build.log"
-        verilate = 0.0
-        if log.exists():
-            found = VERILATOR_CPU.findall(log.read_text(errors="replace"))
-            verilate = float(found[-1]) if found else 0.0
-        builds[name] = (verilate, max(0.0, total - verilate))
+        seconds = read_build(build / name)
+        if seconds is not None:
+            builds[name] = seconds
     return builds
+
+
+def read_test(build, test):
+    """CPU seconds of one test from its result file, or None."""
+    result = build / test / "result"
+    if not result.exists():
+        return None
+    fields = result.read_text().strip().split("|")
+    if len(fields) >= 3 and fields[2] not in ("", "-"):
+        return float(fields[2])
+    return None
 
 
 def read_tests(build, pairs):
     tests = {}
     for test, folder in pairs.items():
-        result = build / test / "result"
-        if not result.exists():
-            continue
-        fields = result.read_text().strip().split("|")
-        if len(fields) >= 3 and fields[2] not in ("", "-"):
-            tests[test] = (folder, float(fields[2]))
+        seconds = read_test(build, test)
+        if seconds is not None:
+            tests[test] = (folder, seconds)
     return tests
 
 
@@ -57,13 +74,55 @@ def read_checks(build):
     return checks
 
 
-def simulate(cores, serial, builds, tests):
+def read_mutants(build):
+    """The mutant stage from run.py's record: catching tests of the baseline,
+    the copies' models and tests in their start order, and the proofs.
+    Returns None without a record and a list of what is missing."""
+    work = build / "mutants"
+    record = work / "runs.tsv"
+    if not record.exists():
+        return None, [f"no record in {record}"]
+    stage = {"baseline": {}, "order": [], "builds": {}, "tests": {}, "proofs": {}}
+    missing = []
+    for line in record.read_text().splitlines():
+        fields = line.split("\t")
+        if fields[0] == "baseline":
+            seconds = read_test(build, fields[1])
+            if seconds is None:
+                missing.append(f"no CPU time for the baseline test {fields[1]}")
+            else:
+                stage["baseline"][fields[1]] = seconds
+        elif fields[0] == "copy":
+            row, test, folder = fields[1:4]
+            stage["order"].append(row)
+            model = read_build(work / row / "build" / folder)
+            seconds = read_test(work / row / "build", test)
+            if model is None:
+                missing.append(f"no CPU time for the model of {row}")
+            else:
+                stage["builds"][row] = model
+            if seconds is None:
+                missing.append(f"no CPU time for the test of {row}")
+            else:
+                stage["tests"][row] = (row, seconds)
+        elif fields[0] == "proof":
+            times = work / fields[1] / "eqy.times"
+            if times.exists():
+                stage["proofs"][fields[1]] = float(times.read_text().split()[0])
+            else:
+                missing.append(f"no CPU time for the proof {fields[1]}")
+    return stage, missing
+
+
+def simulate(cores, serial, builds, tests, order=None):
     """Makespan in seconds of list scheduling on the given cores. Serial tasks
     take one core each, a model's Verilator run is serial and its C++ compile
     may take every free core. Tests wait for their model. Order follows make:
-    the slow models first, then the checks, then the rest in name order."""
-    order = [name for name in SLOW_BUILDS if name in builds]
-    order += sorted(name for name in builds if name not in SLOW_BUILDS)
+    the slow models first, then the checks, then the rest in name order,
+    unless an order of the models is given."""
+    if order is None:
+        order = [name for name in SLOW_BUILDS if name in builds]
+        order += sorted(name for name in builds if name not in SLOW_BUILDS)
     pending = []
     for name in order:
         pending.append(("verilate", name, builds[name][0]))
@@ -112,6 +171,17 @@ def simulate(cores, serial, builds, tests):
     return time
 
 
+def simulate_mutants(cores, stage):
+    """Makespan of the mutant stage: the baseline tests, then the copies from
+    one make, then the proofs."""
+    baseline = simulate(cores, {}, {}, {test: ("-", seconds) for test, seconds in stage["baseline"].items()})
+    copies = simulate(cores, {}, stage["builds"], stage["tests"], order=[row for row in stage["order"] if row in stage["builds"]])
+    slots = [0.0] * max(1, cores // PROOF_SLOT_CORES)
+    for seconds in sorted(stage["proofs"].values(), reverse=True):
+        slots[slots.index(min(slots))] += seconds
+    return baseline, copies, max(slots)
+
+
 def minutes(seconds):
     return f"{seconds / 60:.1f} min"
 
@@ -138,6 +208,7 @@ def main():
     builds = read_builds(build, set(pairs.values()))
     tests = read_tests(build, pairs)
     checks = read_checks(build)
+    stage, stage_missing = read_mutants(build)
     missing = [test for test in pairs if test not in tests]
     unbuilt = sorted({pairs[test] for test in pairs} - set(builds))
 
@@ -148,16 +219,39 @@ def main():
     for name, seconds in checks.items():
         print(f"{name:<28}{seconds:>10.0f}")
     total = sum(map(sum, builds.values())) + sum(seconds for _, seconds in tests.values()) + sum(checks.values())
-    print(f"total {minutes(total)} of CPU time")
+    print(f"total {minutes(total)} of CPU time for lint, elab and test")
     slowest = sorted(tests.items(), key=lambda item: -item[1][1])[:8]
     print("longest tests: " + ", ".join(f"{test} {seconds:.0f} s" for test, (_, seconds) in slowest))
+    if stage is not None:
+        parts = {
+            "baseline tests": sum(stage["baseline"].values()),
+            "Verilator": sum(verilate for verilate, _ in stage["builds"].values()),
+            "C++": sum(compile for _, compile in stage["builds"].values()),
+            "tests": sum(seconds for _, seconds in stage["tests"].values()),
+            "proofs": sum(stage["proofs"].values()),
+        }
+        print(
+            f"mutant stage, {len(stage['order'])} copies: "
+            + ", ".join(f"{name} {seconds:.0f} s" for name, seconds in parts.items())
+            + f", total {minutes(sum(parts.values()))} of CPU time"
+        )
     if missing:
         print(f"no CPU time for {len(missing)} tests (not run, or run before times were recorded)")
     if unbuilt:
         print(f"no CPU time for the models {', '.join(unbuilt)}")
+    for problem in stage_missing:
+        print(f"mutant stage: {problem}")
     for cores in (int(count) for count in args.cores.split(",")):
-        print(f"lint, elab and test on {cores} quiet cores: about {minutes(simulate(cores, checks, builds, tests))}")
-    if missing or unbuilt:
+        checked = simulate(cores, checks, builds, tests)
+        print(f"lint, elab and test on {cores} quiet cores: about {minutes(checked)}")
+        if stage is not None:
+            baseline, copies, proofs = simulate_mutants(cores, stage)
+            mutants = baseline + copies + proofs
+            print(
+                f"mutant stage on {cores} quiet cores: about {minutes(mutants)} (baseline {minutes(baseline)}, "
+                f"copies {minutes(copies)}, proofs {minutes(proofs)}), CI about {minutes(checked + mutants)}"
+            )
+    if missing or unbuilt or stage_missing:
         sys.exit(1)
 
 

@@ -241,6 +241,7 @@ def prove_equivalent(root, work, row, ports):
     # failing nets left uncut. The outputs and every other cut are still
     # compared.
     uncut = []
+    cpu = 0.0
     for attempt in range(2):
         matches = "".join(
             f"gold-nomatch {name}\ngate-nomatch {name}\n" for name in uncut
@@ -248,23 +249,27 @@ def prove_equivalent(root, work, row, ports):
         text = config + (f"\n[match {top}]\n{matches}" if uncut else "")
         (tree / "equivalence.eqy").write_text(text)
         shutil.rmtree(tree / "equivalence", ignore_errors=True)
-        try:
-            result = subprocess.run(
-                ["eqy", "-j", "2", "-f", "equivalence.eqy"],
+        # wait4 gives the CPU time of this proof alone, which .ci/times.py
+        # reads, because the proofs run in threads of one process
+        with (tree / "eqy.log").open("w") as log:
+            process = subprocess.Popen(
+                ["timeout", "--kill-after=10", str(WALL_CLOCK_SECONDS), "eqy", "-j", "2", "-f", "equivalence.eqy"],
                 cwd=tree,
-                capture_output=True,
-                text=True,
+                stdout=log,
+                stderr=subprocess.STDOUT,
                 env=environment,
-                timeout=WALL_CLOCK_SECONDS,
-                check=False,
             )
-        except subprocess.TimeoutExpired:
+            _, status, usage = os.wait4(process.pid, 0)
+            process.returncode = os.waitstatus_to_exitcode(status)
+        cpu += usage.ru_utime + usage.ru_stime
+        (tree / "eqy.times").write_text(f"{cpu:.1f} CPU seconds\n")
+        if process.returncode in (124, 137):
             return False, f"eqy gave no result within {WALL_CLOCK_SECONDS} s"
-        (tree / "eqy.log").write_text(result.stdout + result.stderr)
-        if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+        output = (tree / "eqy.log").read_text(errors="replace")
+        if process.returncode == 0 and "Successfully proved designs equivalent" in output:
             how = f" with {', '.join(uncut)} uncut" if uncut else ""
             return True, f"eqy proved {top} equivalent at {ports} ports{how}"
-        failed = sorted(set(re.findall(rf"Failed to prove equivalence of partition {top}\.([A-Za-z_][\w$]*)", result.stdout)))
+        failed = sorted(set(re.findall(rf"Failed to prove equivalence of partition {top}\.([A-Za-z_][\w$]*)", output)))
         if not failed or set(failed) <= set(uncut):
             break
         uncut = sorted(set(uncut) | set(failed))
@@ -374,6 +379,15 @@ def main():
                     failures.append(f"eqy proved the killed control row {EQY_CONTROL} equivalent")
             elif not proved:
                 proofs[row["id"]] = detail
+
+    # Record of the stage for .ci/times.py, in start order
+    record = [f"baseline\t{test}" for test in tests]
+    record += [
+        f"copy\t{row['id']}\t{row['catching test']}\t{test_builds.get(row['catching test'], row['catching test'])}"
+        for row in runnable
+    ]
+    record += [f"proof\t{row['id']}_eqy_p{ports}" for row, ports in claims]
+    (work / "runs.tsv").write_text("\n".join(record) + "\n")
 
     # Table
     print(f"Deliberate test bugs, each applied to a copy of the tree under {work.relative_to(root)}/")
