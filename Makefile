@@ -204,8 +204,17 @@ ifeq ($(origin VERILATOR_RUNTIME),file)
 $(foreach kind,main exe,$(eval $(call runtime_rules,$(kind))))
 endif
 
+# The models listed here compile their C++ at -O0 instead of Verilator's -Os.
+# Their tests are short, so the compile saved outweighs the slower runs
+# (request_agg_p8 took 119 CPU seconds to build and 96 for its tests at -O0,
+# against 600 and 14 at -Os). MODEL_OPT=-O0 on the command line does the same
+# for every model, and run.py sets it for the mutant copies.
+UNOPTIMIZED_BUILDS := request_agg_p8 request_agg_p4 ingress/buffer_p4 ingress/buffer_p4_macros \
+	ingress/buffer_p32
+MODEL_OPT :=
+model_opt = $(or $(MODEL_OPT),$(if $(filter $(1),$(UNOPTIMIZED_BUILDS)),-O0))
 compile_command = $(MAKE) --no-print-directory -C $(BUILD)/$(2) -f V$($(1)_TOP).mk \
-	VK_GLOBAL_OBJS= USER_LDLIBS=$(call runtime_library,$(1))
+	VK_GLOBAL_OBJS= USER_LDLIBS=$(call runtime_library,$(1))$(if $(call model_opt,$(2)), OPT_FAST=$(call model_opt,$(2)))
 compile_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(BUILD_JOBS))
 
 # Tests sharing a build must agree on what is compiled

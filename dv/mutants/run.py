@@ -136,11 +136,13 @@ def list_test_builds(root, build):
     return {test: folder for test, folder in pairs}
 
 
-# The copies link the run-time library that the baseline built in this tree
+# The copies link the run-time library that the baseline built in this tree.
+# They compile their C++ at -O0, because a copy runs one short catching test
+# and the compile saved outweighs the slower run.
 MUTANT_RULE = """
 {id}:
 \t+@timeout --kill-after=10 {seconds} $(MAKE) --no-print-directory -C {id} BUILD=build \\
-\t  VERILATOR_RUNTIME={runtime} build/{test}/result > {id}/mutant.log 2>&1 || \\
+\t  VERILATOR_RUNTIME={runtime} MODEL_OPT=-O0 build/{test}/result > {id}/mutant.log 2>&1 || \\
 \t  echo "$$?" > {id}/make.status
 """
 
