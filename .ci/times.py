@@ -10,7 +10,9 @@ from pathlib import Path
 VERILATOR_CPU = re.compile(r"- Verilator: Walltime .*; cpu ([0-9.]+) s")
 SLOW_BUILDS = ("top32", "top8")
 # run.py runs the equivalence proofs in half the job slots, each as eqy -j 2.
-# A proof is counted as serial, because its partitions need not overlap.
+# A proof is counted as serial, which is an upper bound, because eqy reads
+# and splits the designs on one core and only then proves partitions in
+# parallel.
 PROOF_SLOT_CORES = 2
 
 
