@@ -217,6 +217,11 @@ compile_command = $(MAKE) --no-print-directory -C $(BUILD)/$(2) -f V$($(1)_TOP).
 	VK_GLOBAL_OBJS= USER_LDLIBS=$(call runtime_library,$(1))$(if $(call model_opt,$(2)), OPT_FAST=$(call model_opt,$(2)))
 compile_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(BUILD_JOBS))
 
+# Headers beside a model's C++ and SystemVerilog sources, which the build
+# also depends on
+model_headers = $(wildcard $(addsuffix *.h,$(sort $(dir $($(1)_CPP)))) \
+	$(addsuffix *.svh,$(sort $(dir $($(1)_FILES)))))
+
 # Tests sharing a build must agree on what is compiled
 define check_shared_build
 $(foreach field,TOP FILES CPP DEFINES,$(if $(filter-out $(strip $($(2)_$(field))),$(strip $($(1)_$(field))))$(filter-out $(strip $($(1)_$(field))),$(strip $($(2)_$(field)))),$(error test $(1) shares build $(call test_build,$(1)) with $(2) but differs in _$(field))))
@@ -235,7 +240,7 @@ $(BUILD)/$(1)/build.cmd: FORCE
 	  cmp -s $$@.$$$$$$$$ $$@ || mv $$@.$$$$$$$$ $$@; rm -f $$@.$$$$$$$$
 
 $(BUILD)/$(1)/V$($(2)_TOP): $(BUILD)/$(1)/build.cmd $(call runtime_library,$(2)) \
-	  $(wildcard $($(2)_FILES) $($(2)_CPP))
+	  $(wildcard $($(2)_FILES) $($(2)_CPP)) $(call model_headers,$(2))
 	@rm -f $(BUILD)/$(1)/build.failed
 	@echo "BUILD $(1)"
 	+@flock $(BUILD)/$(1)/build.lock sh -c '{ [ $$@ -nt $(call runtime_library,$(2)) ] || rm -f $$@; } && \
