@@ -11,6 +11,9 @@
 `ifndef MCQ_DATA_W
 `define MCQ_DATA_W 512
 `endif
+`ifndef MCQ_OQ_CELLS
+`define MCQ_OQ_CELLS 256
+`endif
 
 package mcq_pkg;
 
@@ -20,7 +23,7 @@ package mcq_pkg;
   localparam int unsigned DATA_W = `MCQ_DATA_W;
   localparam int unsigned BEATS = 4;
   localparam int unsigned IB_CELLS = `MCQ_IB_CELLS;
-  localparam int unsigned OQ_CELLS = 256;
+  localparam int unsigned OQ_CELLS = `MCQ_OQ_CELLS;
   localparam int unsigned ITER_MAX = 4;
 
   // Derived widths
