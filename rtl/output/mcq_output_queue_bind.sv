@@ -38,6 +38,8 @@ bind mcq_output_queue mcq_output_queue_chk u_output_queue_chk (
     .beat_sop      (egress.beat_sop),
     .beat_eop      (egress.beat_eop),
     .cell_poison   (egress.cell_poison),
+    .beat_data     (egress.beat_data),
+    .beat_class    (egress.beat_class),
     .oq_events     (events.oq),
     .flush_request (flush_request),
     .flush_start   (flush_start),

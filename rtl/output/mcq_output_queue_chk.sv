@@ -40,6 +40,8 @@ module mcq_output_queue_chk
     input logic                                          beat_sop,
     input logic                                          beat_eop,
     input logic                                          cell_poison,
+    input logic        [     DATA_W-1:0]                 beat_data,
+    input class_t                                        beat_class,
     input oq_events_t                                    oq_events,
     input logic                                          flush_request,
     input logic                                          flush_start,
@@ -48,6 +50,9 @@ module mcq_output_queue_chk
 
   localparam phase_t START_PHASE_A = phase_t'(32'(ISSUE_PHASE_A) + ISSUE_TO_OQ);
   localparam phase_t START_PHASE_B = phase_t'(32'(ISSUE_PHASE_B) + ISSUE_TO_OQ);
+
+  // Beat b of a read leaves OQ_READ_LAT + b cycles after the read
+  localparam int unsigned OQ_READ_LAT = 5;
 
   logic read_fire;
   logic [OQ_COUNT_W-1:0] count_sum;
@@ -207,5 +212,152 @@ module mcq_output_queue_chk
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {bp, cell_avail, read_ready, beat_valid, beat_sop, beat_eop, cell_poison, oq_events}
   ));
+
+  // Class queues from the arrivals alone: cells landed without poison and
+  // cells read, per class, and one watched cell followed from its arrival to
+  // its read-out. Its data must leave at the read that finds no cell ahead of
+  // it in its class.
+  typedef enum logic [1:0] {
+    WATCH_IDLE,
+    WATCH_ARRIVING,
+    WATCH_QUEUED,
+    WATCH_READING
+  } watch_state_t;
+
+  logic        [NUM_CLASSES-1:0][31:0]       landed_cells;
+  logic        [NUM_CLASSES-1:0][31:0]       read_cells;
+  logic        [          1:0]               plane_poison;
+  class_t      [          1:0]               plane_class;
+  logic        [          1:0]               landing;
+  logic        [          1:0]               landing_poison;
+  logic                                      poison_landed;
+  watch_state_t                              watch_state;
+  logic                                      watch_plane;
+  class_t                                    watch_class;
+  logic        [      BEATS-1:0][DATA_W-1:0] watch_data;
+  logic        [     BEAT_W-1:0]             watch_beat;
+  logic        [           31:0]             watch_ahead;
+  logic        [            3:0]             watch_since;
+  logic                                      watch_poison;
+  logic                                      watch_due;
+  logic        [     BEAT_W-1:0]             watch_due_beat;
+  logic        [           31:0]             class_pop;
+
+  for (genvar p = 0; p < 2; p++) begin : g_landing
+    assign landing[p] = arrive[p].valid && arrive[p].eop;
+    assign landing_poison[p] = plane_poison[p] || arrive[p].poison;
+
+    always_ff @(posedge clk) begin
+      if (arrive[p].valid && arrive[p].sop) begin
+        plane_poison[p] <= arrive[p].poison;
+        plane_class[p]  <= arrive[p].tclass;
+      end else if (arrive[p].valid) begin
+        plane_poison[p] <= plane_poison[p] || arrive[p].poison;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      landed_cells  <= '0;
+      read_cells    <= '0;
+      poison_landed <= 1'b0;
+    end else if (flush_start) begin
+      landed_cells  <= read_cells;
+      poison_landed <= 1'b0;
+    end else begin
+      poison_landed <= (landing[0] && landing_poison[0]) || (landing[1] && landing_poison[1]);
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        landed_cells[c] <= landed_cells[c] +
+            32'(landing[0] && !landing_poison[0] && plane_class[0] == class_t'(c)) +
+            32'(landing[1] && !landing_poison[1] && plane_class[1] == class_t'(c));
+        read_cells[c] <= read_cells[c] + 32'(read_fire && read_class == class_t'(c));
+      end
+    end
+  end
+
+  assign class_pop = 32'(read_fire && read_class == watch_class);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush_start) begin
+      watch_state <= WATCH_IDLE;
+    end else begin
+      case (watch_state)
+        WATCH_IDLE: begin
+          if (arrive[0].valid && arrive[0].sop) begin
+            watch_state   <= WATCH_ARRIVING;
+            watch_plane   <= 1'b0;
+            watch_class   <= arrive[0].tclass;
+            watch_data[0] <= arrive[0].data;
+            watch_beat    <= BEAT_W'(1);
+          end else if (arrive[1].valid && arrive[1].sop) begin
+            watch_state   <= WATCH_ARRIVING;
+            watch_plane   <= 1'b1;
+            watch_class   <= arrive[1].tclass;
+            watch_data[0] <= arrive[1].data;
+            watch_beat    <= BEAT_W'(1);
+          end
+        end
+        WATCH_ARRIVING: begin
+          if (arrive[watch_plane].valid) begin
+            watch_data[watch_beat] <= arrive[watch_plane].data;
+            watch_beat <= watch_beat + 1'b1;
+          end
+          if (landing[watch_plane]) begin
+            if (landing_poison[watch_plane]) begin
+              watch_state <= WATCH_IDLE;
+            end else begin
+              watch_state <= WATCH_QUEUED;
+              watch_ahead <= landed_cells[watch_class] - read_cells[watch_class] - class_pop;
+            end
+          end
+        end
+        WATCH_QUEUED: begin
+          if (class_pop != '0) begin
+            if (watch_ahead == '0) begin
+              watch_state <= WATCH_READING;
+              watch_since <= '0;
+            end else begin
+              watch_ahead <= watch_ahead - 1'b1;
+            end
+          end
+        end
+        default: begin
+          watch_since <= watch_since + 1'b1;
+          if (watch_since == 4'(OQ_READ_LAT - 2 + BEATS)) begin
+            watch_state <= WATCH_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign watch_due = watch_state == WATCH_READING && watch_since >= 4'(OQ_READ_LAT - 1);
+  assign watch_due_beat = BEAT_W'(watch_since - 4'(OQ_READ_LAT - 1));
+
+  always_ff @(posedge clk) begin
+    if (watch_due && watch_due_beat == '0) begin
+      watch_poison <= cell_poison;
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_avail
+    a_cells_available :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cell_avail[c] == (landed_cells[c] != read_cells[c]));
+  end
+
+  a_poison_drop_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) oq_events.poison_drop == poison_landed);
+
+  // A cell found uncorrectable in a bank is sent poisoned, so only its framing
+  // and class are compared
+  a_watched_read_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    watch_due |-> beat_valid && beat_sop == (watch_due_beat == '0) &&
+                  beat_eop == (watch_due_beat == BEAT_W'(BEATS - 1)) &&
+                  beat_class == watch_class &&
+                  ((watch_due_beat == '0) ? (cell_poison || beat_data == watch_data[0])
+                                          : (watch_poison || beat_data == watch_data[watch_due_beat])));
 
 endmodule
