@@ -4,7 +4,8 @@
 # time-out fails the target. The cover tasks show that the assumptions leave
 # the checked events reachable.
 FORMAL_PROOFS := match_free_bmc match_free_cover voq_bmc voq_cover order_bmc order_cover \
-  mcast_narrow_bmc mcast_narrow_cover match_mcast_bmc match_mcast_cover datapath_bmc datapath_cover
+  mcast_narrow_bmc mcast_narrow_cover match_mcast_bmc match_mcast_cover datapath_bmc datapath_cover \
+  datapath_oq_bmc datapath_oq_cover datapath_xbar_kind
 FORMAL_TIMEOUT ?= 900
 
 formal_folder = $(firstword $(subst _, ,$(1)))
