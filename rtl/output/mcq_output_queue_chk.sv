@@ -214,9 +214,12 @@ module mcq_output_queue_chk
   ));
 
   // Class queues from the arrivals alone: cells landed without poison and
-  // cells read, per class, and one watched cell followed from its arrival to
-  // its read-out. Its data must leave at the read that finds no cell ahead of
-  // it in its class.
+  // cells read, per class. Two watched cells at a time are followed from
+  // their arrival to their read-out, and each must leave with its data at the
+  // read that finds no cell ahead of it in its class. Two are needed to see a
+  // cell that links while the cell ahead of it is popped.
+  localparam int unsigned WATCHERS = 2;
+
   typedef enum logic [1:0] {
     WATCH_IDLE,
     WATCH_ARRIVING,
@@ -224,31 +227,24 @@ module mcq_output_queue_chk
     WATCH_READING
   } watch_state_t;
 
-  logic        [NUM_CLASSES-1:0][31:0]       landed_cells;
-  logic        [NUM_CLASSES-1:0][31:0]       read_cells;
-  logic        [          1:0]               plane_poison;
-  class_t      [          1:0]               plane_class;
-  logic        [          1:0]               landing;
-  logic        [          1:0]               landing_poison;
-  logic                                      poison_landed;
-  watch_state_t                              watch_state;
-  logic                                      watch_plane;
-  class_t                                    watch_class;
-  logic        [      BEATS-1:0][DATA_W-1:0] watch_data;
-  logic        [     BEAT_W-1:0]             watch_beat;
-  logic        [           31:0]             watch_ahead;
-  logic        [            3:0]             watch_since;
-  logic                                      watch_poison;
-  logic                                      watch_due;
-  logic        [     BEAT_W-1:0]             watch_due_beat;
-  logic        [           31:0]             class_pop;
+  logic [NUM_CLASSES-1:0][31:0] landed_cells;
+  logic [NUM_CLASSES-1:0][31:0] read_cells;
+  logic [            1:0]       plane_poison;
+  class_t [          1:0]       plane_class;
+  logic [            1:0]       landing;
+  logic [            1:0]       landing_poison;
+  logic                         poison_landed;
+  logic [            1:0]       arrive_start;
+  logic [   WATCHERS-1:0]       watch_idle;
+  logic [   WATCHERS-1:0]       watch_take;
 
   for (genvar p = 0; p < 2; p++) begin : g_landing
+    assign arrive_start[p] = arrive[p].valid && arrive[p].sop;
     assign landing[p] = arrive[p].valid && arrive[p].eop;
     assign landing_poison[p] = plane_poison[p] || arrive[p].poison;
 
     always_ff @(posedge clk) begin
-      if (arrive[p].valid && arrive[p].sop) begin
+      if (arrive_start[p]) begin
         plane_poison[p] <= arrive[p].poison;
         plane_class[p]  <= arrive[p].tclass;
       end else if (arrive[p].valid) begin
@@ -276,69 +272,98 @@ module mcq_output_queue_chk
     end
   end
 
-  assign class_pop = 32'(read_fire && read_class == watch_class);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush_start) begin
-      watch_state <= WATCH_IDLE;
-    end else begin
-      case (watch_state)
-        WATCH_IDLE: begin
-          if (arrive[0].valid && arrive[0].sop) begin
-            watch_state   <= WATCH_ARRIVING;
-            watch_plane   <= 1'b0;
-            watch_class   <= arrive[0].tclass;
-            watch_data[0] <= arrive[0].data;
-            watch_beat    <= BEAT_W'(1);
-          end else if (arrive[1].valid && arrive[1].sop) begin
-            watch_state   <= WATCH_ARRIVING;
-            watch_plane   <= 1'b1;
-            watch_class   <= arrive[1].tclass;
-            watch_data[0] <= arrive[1].data;
-            watch_beat    <= BEAT_W'(1);
-          end
-        end
-        WATCH_ARRIVING: begin
-          if (arrive[watch_plane].valid) begin
-            watch_data[watch_beat] <= arrive[watch_plane].data;
-            watch_beat <= watch_beat + 1'b1;
-          end
-          if (landing[watch_plane]) begin
-            if (landing_poison[watch_plane]) begin
-              watch_state <= WATCH_IDLE;
-            end else begin
-              watch_state <= WATCH_QUEUED;
-              watch_ahead <= landed_cells[watch_class] - read_cells[watch_class] - class_pop;
-            end
-          end
-        end
-        WATCH_QUEUED: begin
-          if (class_pop != '0) begin
-            if (watch_ahead == '0) begin
-              watch_state <= WATCH_READING;
-              watch_since <= '0;
-            end else begin
-              watch_ahead <= watch_ahead - 1'b1;
-            end
-          end
-        end
-        default: begin
-          watch_since <= watch_since + 1'b1;
-          if (watch_since == 4'(OQ_READ_LAT - 2 + BEATS)) begin
-            watch_state <= WATCH_IDLE;
-          end
-        end
-      endcase
+  // A new arrival goes to the first idle watcher
+  always_comb begin
+    watch_take = '0;
+    for (int w = 0; w < WATCHERS; w++) begin
+      if (watch_idle[w] && watch_take == '0 && (arrive_start[0] || arrive_start[1])) begin
+        watch_take[w] = 1'b1;
+      end
     end
   end
 
-  assign watch_due = watch_state == WATCH_READING && watch_since >= 4'(OQ_READ_LAT - 1);
-  assign watch_due_beat = BEAT_W'(watch_since - 4'(OQ_READ_LAT - 1));
+  for (genvar w = 0; w < WATCHERS; w++) begin : g_watch
+    watch_state_t                    state;
+    logic                            plane;
+    class_t                          tclass;
+    logic        [BEATS-1:0][DATA_W-1:0] data;
+    logic        [BEAT_W-1:0]        beat;
+    logic        [      31:0]        ahead;
+    logic        [       3:0]        since;
+    logic                            poisoned;
+    logic                            due;
+    logic        [BEAT_W-1:0]        due_beat;
+    logic        [      31:0]        pop;
 
-  always_ff @(posedge clk) begin
-    if (watch_due && watch_due_beat == '0) begin
-      watch_poison <= cell_poison;
+    assign watch_idle[w] = state == WATCH_IDLE;
+    assign pop = 32'(read_fire && read_class == tclass);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush_start) begin
+        state <= WATCH_IDLE;
+      end else begin
+        case (state)
+          WATCH_IDLE: begin
+            if (watch_take[w]) begin
+              state   <= WATCH_ARRIVING;
+              plane   <= !arrive_start[0];
+              tclass  <= arrive_start[0] ? arrive[0].tclass : arrive[1].tclass;
+              data[0] <= arrive_start[0] ? arrive[0].data : arrive[1].data;
+              beat    <= BEAT_W'(1);
+            end
+          end
+          WATCH_ARRIVING: begin
+            if (arrive[plane].valid) begin
+              data[beat] <= arrive[plane].data;
+              beat <= beat + 1'b1;
+            end
+            if (landing[plane]) begin
+              if (landing_poison[plane]) begin
+                state <= WATCH_IDLE;
+              end else begin
+                state <= WATCH_QUEUED;
+                ahead <= landed_cells[tclass] - read_cells[tclass] - pop;
+              end
+            end
+          end
+          WATCH_QUEUED: begin
+            if (pop != '0) begin
+              if (ahead == '0) begin
+                state <= WATCH_READING;
+                since <= '0;
+              end else begin
+                ahead <= ahead - 1'b1;
+              end
+            end
+          end
+          default: begin
+            since <= since + 1'b1;
+            if (since == 4'(OQ_READ_LAT - 2 + BEATS)) begin
+              state <= WATCH_IDLE;
+            end
+          end
+        endcase
+      end
     end
+
+    assign due = state == WATCH_READING && since >= 4'(OQ_READ_LAT - 1);
+    assign due_beat = BEAT_W'(since - 4'(OQ_READ_LAT - 1));
+
+    always_ff @(posedge clk) begin
+      if (due && due_beat == '0) begin
+        poisoned <= cell_poison;
+      end
+    end
+
+    // A cell found uncorrectable in a bank is sent poisoned, so only its
+    // framing and class are compared
+    a_watched_read_out :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      due |-> beat_valid && beat_sop == (due_beat == '0) &&
+              beat_eop == (due_beat == BEAT_W'(BEATS - 1)) &&
+              beat_class == tclass &&
+              ((due_beat == '0) ? (cell_poison || beat_data == data[0])
+                                : (poisoned || beat_data == data[due_beat])));
   end
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_avail
@@ -349,15 +374,5 @@ module mcq_output_queue_chk
 
   a_poison_drop_counted :
   assert property (@(posedge clk) disable iff (!rst_n) oq_events.poison_drop == poison_landed);
-
-  // A cell found uncorrectable in a bank is sent poisoned, so only its framing
-  // and class are compared
-  a_watched_read_out :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    watch_due |-> beat_valid && beat_sop == (watch_due_beat == '0) &&
-                  beat_eop == (watch_due_beat == BEAT_W'(BEATS - 1)) &&
-                  beat_class == watch_class &&
-                  ((watch_due_beat == '0) ? (cell_poison || beat_data == watch_data[0])
-                                          : (watch_poison || beat_data == watch_data[watch_due_beat])));
 
 endmodule
