@@ -14,7 +14,7 @@ cover: depth 22
 kind: mode prove
 kind: depth 3
 oq_bmc: mode bmc
-oq_bmc: depth 26
+oq_bmc: depth 25
 oq_cover: mode cover
 oq_cover: depth 26
 xbar_kind: mode prove
@@ -33,7 +33,7 @@ kind: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_IB_CELLS=16 -D MCQ_DATA_W=128 -D MCQ_
 bmc: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_IB_CELLS=16 -D MCQ_DATA_W=128 -f datapath.f --top mcq_datapath_formal
 cover: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_IB_CELLS=16 -D MCQ_DATA_W=128 -f datapath.f --top mcq_datapath_formal
 buffer: prep -top mcq_datapath_formal
-oq_bmc: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_OQ_CELLS=8 -D MCQ_DATA_W=128 -f datapath_oq.f --top mcq_datapath_oq_formal
+oq_bmc: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_OQ_CELLS=8 -D MCQ_DATA_W=128 -D MCQ_FORMAL_QUEUE_ONLY -f datapath_oq.f --top mcq_datapath_oq_formal
 oq_cover: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_OQ_CELLS=8 -D MCQ_DATA_W=128 -f datapath_oq.f --top mcq_datapath_oq_formal
 xbar_kind: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_OQ_CELLS=8 -D MCQ_DATA_W=128 -D MCQ_FORMAL_CROSSBAR_ONLY -D MCQ_FORMAL_INDUCTION -f datapath_oq.f --top mcq_datapath_oq_formal
 oq: prep -top mcq_datapath_oq_formal

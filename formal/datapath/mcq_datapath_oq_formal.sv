@@ -371,12 +371,14 @@ module mcq_datapath_oq_formal
       end
     end
 
+`ifndef MCQ_FORMAL_QUEUE_ONLY
     arrive_framed :
     assert property (@(posedge clk) !rst_n || (xbar_out[OUT].beat[p].valid == window &&
                      (!window || (xbar_out[OUT].beat[p].sop == (window_beat == '0) &&
                                   xbar_out[OUT].beat[p].eop == (window_beat == BEAT_W'(BEATS - 1)) &&
                                   xbar_out[OUT].beat[p].tclass == window_cell.tclass &&
                                   xbar_out[OUT].beat[p].poison == window_cell.poison[window_beat]))));
+`endif
   end
 
   // Tagged cells: place in the class queue, issue, arrival and read-out
@@ -449,6 +451,7 @@ module mcq_datapath_oq_formal
           since_issue[k] >= age_t'(ISSUE_TO_OQ - 1) && since_issue[k] < age_t'(ISSUE_TO_OQ - 1 + BEATS);
       assign arrive_beat_due = BEAT_W'(since_issue[k] - age_t'(ISSUE_TO_OQ - 1));
 
+`ifndef MCQ_FORMAL_QUEUE_ONLY
       arrive_when_issued :
       assert property (@(posedge clk) !rst_n || !arrive_due ||
                        (arriving[k][p] && arrive_beat[p] == arrive_beat_due &&
@@ -459,6 +462,7 @@ module mcq_datapath_oq_formal
 
       arrive_only_when_issued :
       assert property (@(posedge clk) !rst_n || !arriving[k][p] || arrive_due);
+`endif
     end
 
     // Output queue: the read at the cell's place in its class reads out

@@ -477,8 +477,15 @@ in `dv/top/README.rst`.
   tagged cells of one flow admitted and taken by consecutive matchings, the
   first read out whole and the second's first two beats. It has unicast
   cells only, no flush, no quarantine and no aborts, and it ends at the
-  buffer's read-out, so the crossbar and the output queue have no order
-  proof. The real multicast scheduler is
+  buffer's read-out. A second harness continues from the read-outs through
+  both crossbar planes and one output queue (8 cells) to the egress read
+  side, taking the read-out timing the first proves as an assumption, so no
+  single run follows a cell end to end. It reaches 25 cycles, which hold
+  both tagged cells read out of the output queue, and it leaves out the
+  output queue's flush and bank errors. Its crossbar part is the only
+  unbounded proof (k-induction). Its cover task took 2,205 s at a load
+  average of about 37, past the 900 s limit, so `make formal` fails on it
+  at such a load. The real multicast scheduler is
   proved to 20 cycles only with heads on two inputs in one class, which
   reaches one late fill, and the engine with it to 17 cycles, which ends
   before the first issue that carries a multicast claim. k-induction does not close on the matching or VOQ
