@@ -18,16 +18,16 @@ module mcq_datapath_oq_formal
     input class_t watch_class,
 
     // Matching engine side
-    input logic                                  issue_request,
-    input logic       [NUM_PORTS-1:0]            out_valid,
-    input port_t      [NUM_PORTS-1:0]            out_src,
-    input class_t     [NUM_PORTS-1:0]            in_class,
-    input logic       [NUM_PORTS-1:0]            in_mcast,
-    input logic       [NUM_PORTS-1:0][BEATS-1:0] in_poison,
-    input logic       [            1:0]          issue_mark,
+    input logic                              issue_request,
+    input logic   [NUM_PORTS-1:0]            out_valid,
+    input port_t  [NUM_PORTS-1:0]            out_src,
+    input class_t [NUM_PORTS-1:0]            in_class,
+    input logic   [NUM_PORTS-1:0]            in_mcast,
+    input logic   [NUM_PORTS-1:0][BEATS-1:0] in_poison,
+    input logic   [          1:0]            issue_mark,
 
     // Read-out beats of inputs outside a transfer, payload unused
-    input xbar_beat_t [NUM_PORTS-1:0][      1:0] idle_beat,
+    input xbar_beat_t [NUM_PORTS-1:0][1:0] idle_beat,
 
     // Egress side
     input logic   read_valid,
@@ -57,11 +57,11 @@ module mcq_datapath_oq_formal
   typedef logic [MARK_W-1:0] mark_t;
 
   typedef struct packed {
-    logic              valid;
-    class_t            tclass;
-    logic              mcast;
-    mark_t             mark;
-    logic [BEATS-1:0]  poison;
+    logic             valid;
+    class_t           tclass;
+    logic             mcast;
+    mark_t            mark;
+    logic [BEATS-1:0] poison;
   } sent_t;
 
   typedef struct packed {
@@ -146,12 +146,12 @@ module mcq_datapath_oq_formal
   // Matching: on the two issue phases, any outputs matched to any inputs.
   // An input sends one cell per matching, in its own class, so every output
   // that names it gets the same cell.
-  logic                 issue_now;
-  logic                 issue_plane;
-  logic [NUM_PORTS-1:0] in_sent;
-  logic                 flow_issue;
-  tally_t               held_cells;
-  logic                 room;
+  logic                   issue_now;
+  logic                   issue_plane;
+  logic   [NUM_PORTS-1:0] in_sent;
+  logic                   flow_issue;
+  tally_t                 held_cells;
+  logic                   room;
 
   assign issue_now   = rst_n && issue_request && (phase == ISSUE_PHASE_A || phase == ISSUE_PHASE_B);
   assign issue_plane = phase == ISSUE_PHASE_B;
@@ -233,8 +233,8 @@ module mcq_datapath_oq_formal
   end
 
   // Issue history
-  issued_t                now_issued;
-  issued_t [HISTORY-1:0]  history;
+  issued_t               now_issued;
+  issued_t [HISTORY-1:0] history;
 
   always_comb begin
     now_issued         = '0;
@@ -296,9 +296,9 @@ module mcq_datapath_oq_formal
   logic                       issue_clean;
   logic                       read_fire;
   logic    [READ_RELEASE-1:0] releasing;
-  tally_t  [NUM_CLASSES-1:0]  issued_cells;
-  tally_t  [NUM_CLASSES-1:0]  linked_cells;
-  tally_t  [NUM_CLASSES-1:0]  read_cells;
+  tally_t  [ NUM_CLASSES-1:0] issued_cells;
+  tally_t  [ NUM_CLASSES-1:0] linked_cells;
+  tally_t  [ NUM_CLASSES-1:0] read_cells;
 
   assign landed        = history[LAST_BEAT_AGE-1];
   assign dropped       = history[LAST_BEAT_AGE];
@@ -317,11 +317,12 @@ module mcq_datapath_oq_formal
       releasing    <= '0;
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        issued_cells[c] <= issued_cells[c] + tally_t'(issue_clean && in_class[out_src[OUT]] == class_t'(c));
+        issued_cells[c] <= issued_cells[c] +
+            tally_t'(issue_clean && in_class[out_src[OUT]] == class_t'(c));
         linked_cells[c] <= linked_cells[c] + tally_t'(landed_clean && landed_class == class_t'(c));
-        read_cells[c]   <= read_cells[c] + tally_t'(read_fire && read_class == class_t'(c));
+        read_cells[c] <= read_cells[c] + tally_t'(read_fire && read_class == class_t'(c));
       end
-      releasing  <= {releasing[READ_RELEASE-2:0], read_fire};
+      releasing <= {releasing[READ_RELEASE-2:0], read_fire};
       held_cells <= held_cells + tally_t'(issue_now && out_valid[OUT]) -
           tally_t'(releasing[READ_RELEASE-1]) - tally_t'(landed.to_out && landed_poison);
     end
@@ -353,9 +354,9 @@ module mcq_datapath_oq_formal
   // Crossbar: port 2 sees exactly the transfers issued to it, each framed as
   // sent, with its class and poison
   for (genvar p = 0; p < PLANES; p++) begin : g_transfer
-    logic              window;
-    logic [BEAT_W-1:0] window_beat;
-    sent_t             window_cell;
+    logic               window;
+    logic  [BEAT_W-1:0] window_beat;
+    sent_t              window_cell;
 
     always_comb begin
       window      = 1'b0;
@@ -382,18 +383,18 @@ module mcq_datapath_oq_formal
   end
 
   // Tagged cells: place in the class queue, issue, arrival and read-out
-  logic   [TAGS:1]                    issued;
-  logic   [TAGS:1]                    issued_plane;
-  age_t   [TAGS:1]                    since_issue;
-  tally_t [TAGS:1]                    place;
-  logic   [TAGS:1]                    read;
-  age_t   [TAGS:1]                    since_read;
-  logic   [TAGS:1]                    left;
-  logic   [TAGS:1]                    leaving;
-  logic   [TAGS:1][PLANES-1:0]        arriving;
-  logic   [TAGS:1]                    departing;
-  logic   [PLANES-1:0][BEAT_W-1:0]    arrive_beat;
-  logic   [BEAT_W-1:0]                depart_beat;
+  logic   [    TAGS:1]             issued;
+  logic   [    TAGS:1]             issued_plane;
+  age_t   [    TAGS:1]             since_issue;
+  tally_t [    TAGS:1]             place;
+  logic   [    TAGS:1]             read;
+  age_t   [    TAGS:1]             since_read;
+  logic   [    TAGS:1]             left;
+  logic   [    TAGS:1]             leaving;
+  logic   [    TAGS:1][PLANES-1:0] arriving;
+  logic   [    TAGS:1]             departing;
+  logic   [PLANES-1:0][BEAT_W-1:0] arrive_beat;
+  logic   [BEAT_W-1:0]             depart_beat;
 
   for (genvar p = 0; p < PLANES; p++) begin : g_plane
     assign arrive_beat[p] = xbar_out[OUT].beat[p].data[PAYLOAD_W+:BEAT_W];
@@ -519,8 +520,8 @@ module mcq_datapath_oq_formal
   // Both tagged cells through, the second read out in full, with a cell of
   // another input in the class queue between them, and a poisoned cell
   // dropped ahead of the second
-  logic   between_other;
-  logic   poison_seen;
+  logic between_other;
+  logic poison_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

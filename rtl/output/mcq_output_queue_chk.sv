@@ -227,16 +227,16 @@ module mcq_output_queue_chk
     WATCH_READING
   } watch_state_t;
 
-  logic [NUM_CLASSES-1:0][31:0] landed_cells;
-  logic [NUM_CLASSES-1:0][31:0] read_cells;
-  logic [            1:0]       plane_poison;
-  class_t [          1:0]       plane_class;
-  logic [            1:0]       landing;
-  logic [            1:0]       landing_poison;
-  logic                         poison_landed;
-  logic [            1:0]       arrive_start;
-  logic [   WATCHERS-1:0]       watch_idle;
-  logic [   WATCHERS-1:0]       watch_take;
+  logic   [NUM_CLASSES-1:0][31:0] landed_cells;
+  logic   [NUM_CLASSES-1:0][31:0] read_cells;
+  logic   [            1:0]       plane_poison;
+  class_t [            1:0]       plane_class;
+  logic   [            1:0]       landing;
+  logic   [            1:0]       landing_poison;
+  logic                           poison_landed;
+  logic   [            1:0]       arrive_start;
+  logic   [   WATCHERS-1:0]       watch_idle;
+  logic   [   WATCHERS-1:0]       watch_take;
 
   for (genvar p = 0; p < 2; p++) begin : g_landing
     assign arrive_start[p] = arrive[p].valid && arrive[p].sop;
@@ -283,17 +283,17 @@ module mcq_output_queue_chk
   end
 
   for (genvar w = 0; w < WATCHERS; w++) begin : g_watch
-    watch_state_t                    state;
-    logic                            plane;
-    class_t                          tclass;
-    logic        [BEATS-1:0][DATA_W-1:0] data;
-    logic        [BEAT_W-1:0]        beat;
-    logic        [      31:0]        ahead;
-    logic        [       3:0]        since;
-    logic                            poisoned;
-    logic                            due;
-    logic        [BEAT_W-1:0]        due_beat;
-    logic        [      31:0]        pop;
+    watch_state_t                          state;
+    logic                                  plane;
+    class_t                                tclass;
+    logic         [ BEATS-1:0][DATA_W-1:0] data;
+    logic         [BEAT_W-1:0]             beat;
+    logic         [      31:0]             ahead;
+    logic         [       3:0]             since;
+    logic                                  poisoned;
+    logic                                  due;
+    logic         [BEAT_W-1:0]             due_beat;
+    logic         [      31:0]             pop;
 
     assign watch_idle[w] = state == WATCH_IDLE;
     assign pop = 32'(read_fire && read_class == tclass);
