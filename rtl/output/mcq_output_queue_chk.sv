@@ -40,6 +40,8 @@ module mcq_output_queue_chk
     input logic                                          beat_sop,
     input logic                                          beat_eop,
     input logic                                          cell_poison,
+    input logic        [     DATA_W-1:0]                 beat_data,
+    input class_t                                        beat_class,
     input oq_events_t                                    oq_events,
     input logic                                          flush_request,
     input logic                                          flush_start,
@@ -48,6 +50,9 @@ module mcq_output_queue_chk
 
   localparam phase_t START_PHASE_A = phase_t'(32'(ISSUE_PHASE_A) + ISSUE_TO_OQ);
   localparam phase_t START_PHASE_B = phase_t'(32'(ISSUE_PHASE_B) + ISSUE_TO_OQ);
+
+  // Beat b of a read leaves OQ_READ_LAT + b cycles after the read
+  localparam int unsigned OQ_READ_LAT = 5;
 
   logic read_fire;
   logic [OQ_COUNT_W-1:0] count_sum;
@@ -207,5 +212,167 @@ module mcq_output_queue_chk
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {bp, cell_avail, read_ready, beat_valid, beat_sop, beat_eop, cell_poison, oq_events}
   ));
+
+  // Class queues from the arrivals alone: cells landed without poison and
+  // cells read, per class. Two watched cells at a time are followed from
+  // their arrival to their read-out, and each must leave with its data at the
+  // read that finds no cell ahead of it in its class. Two are needed to see a
+  // cell that links while the cell ahead of it is popped.
+  localparam int unsigned WATCHERS = 2;
+
+  typedef enum logic [1:0] {
+    WATCH_IDLE,
+    WATCH_ARRIVING,
+    WATCH_QUEUED,
+    WATCH_READING
+  } watch_state_t;
+
+  logic   [NUM_CLASSES-1:0][31:0] landed_cells;
+  logic   [NUM_CLASSES-1:0][31:0] read_cells;
+  logic   [            1:0]       plane_poison;
+  class_t [            1:0]       plane_class;
+  logic   [            1:0]       landing;
+  logic   [            1:0]       landing_poison;
+  logic                           poison_landed;
+  logic   [            1:0]       arrive_start;
+  logic   [   WATCHERS-1:0]       watch_idle;
+  logic   [   WATCHERS-1:0]       watch_take;
+
+  for (genvar p = 0; p < 2; p++) begin : g_landing
+    assign arrive_start[p] = arrive[p].valid && arrive[p].sop;
+    assign landing[p] = arrive[p].valid && arrive[p].eop;
+    assign landing_poison[p] = plane_poison[p] || arrive[p].poison;
+
+    always_ff @(posedge clk) begin
+      if (arrive_start[p]) begin
+        plane_poison[p] <= arrive[p].poison;
+        plane_class[p]  <= arrive[p].tclass;
+      end else if (arrive[p].valid) begin
+        plane_poison[p] <= plane_poison[p] || arrive[p].poison;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      landed_cells  <= '0;
+      read_cells    <= '0;
+      poison_landed <= 1'b0;
+    end else if (flush_start) begin
+      landed_cells  <= read_cells;
+      poison_landed <= 1'b0;
+    end else begin
+      poison_landed <= (landing[0] && landing_poison[0]) || (landing[1] && landing_poison[1]);
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        landed_cells[c] <= landed_cells[c] +
+            32'(landing[0] && !landing_poison[0] && plane_class[0] == class_t'(c)) +
+            32'(landing[1] && !landing_poison[1] && plane_class[1] == class_t'(c));
+        read_cells[c] <= read_cells[c] + 32'(read_fire && read_class == class_t'(c));
+      end
+    end
+  end
+
+  // A new arrival goes to the first idle watcher
+  always_comb begin
+    watch_take = '0;
+    for (int w = 0; w < WATCHERS; w++) begin
+      if (watch_idle[w] && watch_take == '0 && (arrive_start[0] || arrive_start[1])) begin
+        watch_take[w] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar w = 0; w < WATCHERS; w++) begin : g_watch
+    watch_state_t                          state;
+    logic                                  plane;
+    class_t                                tclass;
+    logic         [ BEATS-1:0][DATA_W-1:0] data;
+    logic         [BEAT_W-1:0]             beat;
+    logic         [      31:0]             ahead;
+    logic         [       3:0]             since;
+    logic                                  poisoned;
+    logic                                  due;
+    logic         [BEAT_W-1:0]             due_beat;
+    logic         [      31:0]             pop;
+
+    assign watch_idle[w] = state == WATCH_IDLE;
+    assign pop = 32'(read_fire && read_class == tclass);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush_start) begin
+        state <= WATCH_IDLE;
+      end else begin
+        case (state)
+          WATCH_IDLE: begin
+            if (watch_take[w]) begin
+              state   <= WATCH_ARRIVING;
+              plane   <= !arrive_start[0];
+              tclass  <= arrive_start[0] ? arrive[0].tclass : arrive[1].tclass;
+              data[0] <= arrive_start[0] ? arrive[0].data : arrive[1].data;
+              beat    <= BEAT_W'(1);
+            end
+          end
+          WATCH_ARRIVING: begin
+            if (arrive[plane].valid) begin
+              data[beat] <= arrive[plane].data;
+              beat <= beat + 1'b1;
+            end
+            if (landing[plane]) begin
+              if (landing_poison[plane]) begin
+                state <= WATCH_IDLE;
+              end else begin
+                state <= WATCH_QUEUED;
+                ahead <= landed_cells[tclass] - read_cells[tclass] - pop;
+              end
+            end
+          end
+          WATCH_QUEUED: begin
+            if (pop != '0) begin
+              if (ahead == '0) begin
+                state <= WATCH_READING;
+                since <= '0;
+              end else begin
+                ahead <= ahead - 1'b1;
+              end
+            end
+          end
+          default: begin
+            since <= since + 1'b1;
+            if (since == 4'(OQ_READ_LAT - 2 + BEATS)) begin
+              state <= WATCH_IDLE;
+            end
+          end
+        endcase
+      end
+    end
+
+    assign due = state == WATCH_READING && since >= 4'(OQ_READ_LAT - 1);
+    assign due_beat = BEAT_W'(since - 4'(OQ_READ_LAT - 1));
+
+    always_ff @(posedge clk) begin
+      if (due && due_beat == '0) begin
+        poisoned <= cell_poison;
+      end
+    end
+
+    // A cell found uncorrectable in a bank is sent poisoned, so only its
+    // framing and class are compared
+    a_watched_read_out :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      due |-> beat_valid && beat_sop == (due_beat == '0) &&
+              beat_eop == (due_beat == BEAT_W'(BEATS - 1)) &&
+              beat_class == tclass &&
+              ((due_beat == '0) ? (cell_poison || beat_data == data[0])
+                                : (poisoned || beat_data == data[due_beat])));
+  end
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_avail
+    a_cells_available :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cell_avail[c] == (landed_cells[c] != read_cells[c]));
+  end
+
+  a_poison_drop_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) oq_events.poison_drop == poison_landed);
 
 endmodule
