@@ -33,6 +33,7 @@ SYNTH_KEEP_mcq_request_agg := mcq_request_agg_row
 SYNTH_KEEP_mcq_match_engine := mcq_match_iter mcq_match_complete mcq_match_store \
 	mcq_match_starter_draw mcq_match_starter_accept mcq_match_starter
 SYNTH_KEEP_mcq_crossbar := mcq_crossbar_mux
+SYNTH_KEEP_mcq_mcast_sched := mcq_mcast_sched_grant mcq_mcast_sched_head
 
 # Kept blocks mapped onto the cells without the generic abc pass of synth.
 # At 32 ports that pass (its fraig and scorr) ran for over 13 minutes on the

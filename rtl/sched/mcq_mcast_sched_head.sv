@@ -11,7 +11,23 @@ module mcq_mcast_sched_head
     input logic clk,
     input logic rst_n,
 
-    mcq_mcast_head_if.sched head,
+    // Input buffer side
+    input  class_mask_t                   buffer_head_valid,
+    input  ib_addr_t    [NUM_CLASSES-1:0] buffer_head_addr,
+    input  port_mask_t  [NUM_CLASSES-1:0] buffer_head_fanout,
+    input  port_mask_t  [NUM_CLASSES-1:0] buffer_order_block,
+    input  port_mask_t  [NUM_CLASSES-1:0] buffer_order_single,
+    input  port_mask_t  [NUM_CLASSES-1:0] buffer_order_stale,
+    output logic                          advance_valid,
+    output class_t                        advance_class,
+    output logic                          claim_valid,
+    output class_t                        claim_class,
+    output port_mask_t                    claim_outputs,
+    output logic                          claim_first,
+    output logic                          remove_valid,
+    output class_t                        remove_class,
+    output port_mask_t                    remove_outputs,
+    output ib_addr_t                      issue_addr,
 
     // Registered port state, open classes per output and class ranking
     input port_mask_t                    up,
@@ -76,8 +92,8 @@ module mcq_mcast_sched_head
   port_mask_t  [ NUM_CLASSES-1:0] remove_mask;
   logic                           claim_early;
   logic                           claim_late;
-  class_t                         claim_class;
-  port_mask_t                     claim_outputs;
+  class_t                         next_claim_class;
+  port_mask_t                     next_claim_outputs;
 
   // Offer
   port_mask_t  [ NUM_CLASSES-1:0] firm_held;
@@ -105,24 +121,12 @@ module mcq_mcast_sched_head
   logic                           late_carry;
   port_mask_t                     recent_claim;
 
-  // Registered outputs to the buffer
-  logic                           advance_valid;
-  class_t                         advance_class;
-  logic                           claim_valid;
-  class_t                         claim_class_q;
-  port_mask_t                     claim_outputs_q;
-  logic                           claim_first;
-  logic                           remove_valid;
-  class_t                         remove_class;
-  port_mask_t                     remove_outputs;
-  ib_addr_t                       issue_addr;
-
   // Head loads. A head that we moved on stays valid at the buffer for the
   // cycle in which the move is presented, so it is not loaded again then.
   // A spent head moves on even when its input has just gone down, because
   // the input's clear would otherwise count it as a discarded cell.
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
-    assign load[c] = head.head_valid[c] && !head_valid[c] &&
+    assign load[c] = buffer_head_valid[c] && !head_valid[c] &&
         !(advance_valid && advance_class == class_t'(c));
     assign empty[c] = head_valid[c] && residue[c] == '0;
     assign remove_mask[c] = (input_up && head_valid[c]) ? residue[c] & ~(up & ~order_stale[c]) : '0;
@@ -139,13 +143,13 @@ module mcq_mcast_sched_head
   assign claim_late   = late_valid && late_claim != '0;
 
   always_comb begin
-    claim_class   = offer_class;
-    claim_outputs = '0;
+    next_claim_class   = offer_class;
+    next_claim_outputs = '0;
     if (claim_early) begin
-      claim_outputs = early_claim;
+      next_claim_outputs = early_claim;
     end else if (claim_late) begin
-      claim_class   = late_class;
-      claim_outputs = late_claim;
+      next_claim_class   = late_class;
+      next_claim_outputs = late_claim;
     end
   end
 
@@ -155,21 +159,21 @@ module mcq_mcast_sched_head
     if (!rst_n) begin
       head_valid <= '0;
     end else begin
-      head_valid <= ((head_valid & head.head_valid) | load) & ~advance_pick;
+      head_valid <= ((head_valid & buffer_head_valid) | load) & ~advance_pick;
     end
   end
 
   always_ff @(posedge clk) begin
-    order_block  <= head.order_block;
-    order_single <= head.order_single;
-    order_stale  <= head.order_stale;
+    order_block  <= buffer_order_block;
+    order_single <= buffer_order_single;
+    order_stale  <= buffer_order_stale;
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       if (load[c]) begin
-        head_addr[c] <= head.head_addr[c];
-        residue[c]   <= head.head_fanout[c];
+        head_addr[c] <= buffer_head_addr[c];
+        residue[c]   <= buffer_head_fanout[c];
       end else begin
         residue[c] <= residue[c] & ~(remove_pick[c] ? remove_mask[c] : '0) &
-            ~((claim_class == class_t'(c)) ? claim_outputs : '0);
+            ~((next_claim_class == class_t'(c)) ? next_claim_outputs : '0);
       end
     end
   end
@@ -235,12 +239,12 @@ module mcq_mcast_sched_head
   always_comb begin
     recent_claim = '0;
     if (claim_valid) begin
-      recent_claim = claim_outputs_q;
+      recent_claim = claim_outputs;
     end
   end
 
   assign early_candidate = (offer_valid && input_up) ?
-      offer_visible & up & ~((claim_class_q == offer_class) ? recent_claim : '0) : '0;
+      offer_visible & up & ~((claim_class == offer_class) ? recent_claim : '0) : '0;
 
   // Offers of the matchings in flight. A slot's offer dies as soon as its
   // class has no head, so a late fill never claims the cell behind it.
@@ -309,7 +313,7 @@ module mcq_mcast_sched_head
 
   assign late_level = level[late_class];
   assign late_candidate = (input_up && (late_in_free || late_carry)) ?
-      late_visible & up & ~((claim_class_q == late_class) ? recent_claim : '0) : '0;
+      late_visible & up & ~((claim_class == late_class) ? recent_claim : '0) : '0;
 
   // Events to the buffer, registered
   always_ff @(posedge clk) begin
@@ -319,7 +323,7 @@ module mcq_mcast_sched_head
       remove_valid  <= 1'b0;
     end else begin
       advance_valid <= advance_pick != '0;
-      claim_valid   <= claim_outputs != '0;
+      claim_valid   <= next_claim_outputs != '0;
       remove_valid  <= remove_pick != '0;
     end
   end
@@ -337,25 +341,14 @@ module mcq_mcast_sched_head
         remove_outputs <= remove_mask[c];
       end
     end
-    claim_class_q   <= claim_class;
-    claim_outputs_q <= claim_outputs;
-    claim_first     <= claim_early || !late_carry;
-    issue_addr      <= slot_addr[issue_slot];
+    claim_class   <= next_claim_class;
+    claim_outputs <= next_claim_outputs;
+    claim_first   <= claim_early || !late_carry;
+    issue_addr    <= slot_addr[issue_slot];
   end
 
-  assign head.advance_valid  = advance_valid;
-  assign head.advance_class  = advance_class;
-  assign head.claim_valid    = claim_valid;
-  assign head.claim_class    = claim_class_q;
-  assign head.claim_outputs  = claim_outputs_q;
-  assign head.claim_first    = claim_first;
-  assign head.remove_valid   = remove_valid;
-  assign head.remove_class   = remove_class;
-  assign head.remove_outputs = remove_outputs;
-  assign head.issue_addr     = issue_addr;
-
   // Head moves for the shared pointers, on the class level of the cell
-  assign move_valid          = advance_valid;
-  assign move_level          = level[advance_class];
+  assign move_valid = advance_valid;
+  assign move_level = level[advance_class];
 
 endmodule
