@@ -96,6 +96,10 @@ module mcq_mcast_sched
   port_t       [   NUM_PORTS-1:0][MAX_INFLIGHT-1:0] firm_dest;
   class_t      [   NUM_PORTS-1:0][MAX_INFLIGHT-1:0] firm_class;
 
+  // Late fill order, [input][input ahead]
+  port_mask_t                                       late_from_pointer;
+  port_mask_t  [   NUM_PORTS-1:0]                   late_ahead;
+
   // Shared pointers
   port_t       [      LEVELS-1:0]                   pointer;
   logic        [   NUM_PORTS-1:0]                   move_valid;
@@ -304,6 +308,28 @@ module mcq_mcast_sched
     assign mcast.late_in_busy[i]  = late_claim[i] != '0;
   end
 
+  // Order of the late candidates, the same at every output. Input k goes
+  // ahead of input i at a higher level, or at the same level when k comes
+  // first counting from the level's pointer. This is the priority filter and
+  // round-robin pick of the early allocation, rearranged so that the engine's
+  // free-input bits pass through one masked OR in each grant.
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      late_from_pointer[i] = i >= 32'(pointer[late_level[i]]);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned k = 0; k < NUM_PORTS; k++) begin
+        late_ahead[i][k] = late_level[k] > late_level[i] ||
+            (late_level[k] == late_level[i] &&
+             ((late_from_pointer[k] && !late_from_pointer[i]) ||
+              (late_from_pointer[k] == late_from_pointer[i] && k < i)));
+      end
+    end
+  end
+
   // Outputs
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
     port_mask_t early_request;
@@ -333,7 +359,7 @@ module mcq_mcast_sched
         .early_grant    (early_grant[j]),
         .late_valid     (mcast.late_valid && mcast.late_out_free[j]),
         .late_request   (late_request),
-        .late_level     (late_level),
+        .late_ahead     (late_ahead),
         .late_take      (late_take[j]),
         .late_pick      (late_pick[j]),
         .late_grant     (late_grant[j])

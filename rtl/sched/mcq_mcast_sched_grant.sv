@@ -3,7 +3,9 @@
 // pointer of that level, unless a unicast request of higher level holds the
 // output, or one of equal level wins the weighted turn. Out of every
 // weight + 1 contested matchings multicast takes weight, in strict rotation.
-// The late fill picks the same way among the candidates of a free output.
+// The late fill picks the same way among the candidates of a free output,
+// from an order of the inputs that is made once for all outputs, because the
+// engine's free-input bits reach its requests late in the cycle.
 // The engine's valid, unicast and free-output bits act on the whole row, so
 // they gate the pick after the arbiter and keep its path short.
 module mcq_mcast_sched_grant
@@ -30,7 +32,7 @@ module mcq_mcast_sched_grant
     // Late fill
     input  logic                       late_valid,
     input  port_mask_t                 late_request,
-    input  level_t     [NUM_PORTS-1:0] late_level,
+    input  port_mask_t [NUM_PORTS-1:0] late_ahead,
     output logic                       late_take,
     output port_mask_t                 late_pick,
     output port_mask_t                 late_grant
@@ -42,8 +44,6 @@ module mcq_mcast_sched_grant
   logic                      contested;
   logic                      unicast_wins;
   logic       [WEIGHT_W-1:0] turn;
-  level_t                    late_top;
-  port_mask_t                late_filtered;
   logic                      late_any;
 
   mcq_mcast_sched_filter u_early_filter (
@@ -78,22 +78,14 @@ module mcq_mcast_sched_grant
   assign early_take  = early_valid && early_any && !unicast_wins;
   assign early_grant = early_take ? early_pick : '0;
 
-  mcq_mcast_sched_filter u_late_filter (
-      .request (late_request),
-      .level   (late_level),
-      .top     (late_top),
-      .filtered(late_filtered)
-  );
+  // Late pick, the one request with none ahead of it
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      late_pick[i] = late_request[i] && (late_request & late_ahead[i]) == '0;
+    end
+  end
 
-  mcq_rr_pick #(
-      .N(NUM_PORTS)
-  ) u_late_pick (
-      .req  (late_filtered),
-      .ptr  (pointer[late_top]),
-      .grant(late_pick)
-  );
-
-  assign late_any   = late_filtered != '0;
+  assign late_any   = late_request != '0;
   assign late_take  = late_valid && late_any;
   assign late_grant = late_take ? late_pick : '0;
 
