@@ -46,6 +46,10 @@ SYNTH_DIRECT_mcq_match_engine := mcq_match_starter_draw mcq_match_starter_accept
 SYNTH_ABSTRACT_mcq_crossbar := mcq_crossbar_mux
 # Request aggregation repeats one row 32 times, so its rows are timed as models
 SYNTH_ABSTRACT_mcq_request_agg := mcq_request_agg_row
+# The multicast scheduler's heads and grants are timed as models too, because
+# its flat timing is slow: at 16 ports OpenSTA took 16 minutes to the worst
+# slack. The models read 35 ps optimistic at 8 ports (syn/README.rst).
+SYNTH_ABSTRACT_mcq_mcast_sched := mcq_mcast_sched_grant mcq_mcast_sched_head
 
 # Inputs that are constant in the switch top and not timed: the port number
 # of a per-port unit is tied off at its instance
