@@ -96,6 +96,10 @@ module mcq_mcast_sched
   port_t       [   NUM_PORTS-1:0][MAX_INFLIGHT-1:0] firm_dest;
   class_t      [   NUM_PORTS-1:0][MAX_INFLIGHT-1:0] firm_class;
 
+  // Late fill order, [input][input ahead]
+  port_mask_t                                       late_from_pointer;
+  port_mask_t  [   NUM_PORTS-1:0]                   late_ahead;
+
   // Shared pointers
   port_t       [      LEVELS-1:0]                   pointer;
   logic        [   NUM_PORTS-1:0]                   move_valid;
@@ -233,41 +237,56 @@ module mcq_mcast_sched
     end
 
     mcq_mcast_sched_head u_head (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .head             (head[i]),
-        .up               (up),
-        .input_up         (up[i]),
-        .open             (open),
-        .outranks         (outranks),
-        .level            (level),
-        .held_any         (held_any[i]),
-        .firm_valid       (firm_valid[i]),
-        .firm_dest        (firm_dest[i]),
-        .firm_class       (firm_class[i]),
-        .early_valid      (mcast.early_valid),
-        .early_slot       (mcast.early_slot),
-        .early_claim      (early_claim[i]),
-        .offer_valid      (offer_valid[i]),
-        .offer_class      (offer_class[i]),
-        .offer_level      (offer_level[i]),
-        .early_candidate  (early_candidate[i]),
-        .late_read        (late_read),
-        .late_read_slot   (flight_slot[LATE_AFTER_EARLY-2]),
-        .late_prepare     (late_prepare),
-        .late_prepare_slot(late_prepare_slot),
-        .older            (older),
-        .hold_row         (hold_row),
-        .hold_class_row   (hold_class_row),
-        .late_valid       (mcast.late_valid),
-        .late_in_free     (mcast.late_in_free[i]),
-        .late_claim       (late_claim[i]),
-        .late_class       (late_class[i]),
-        .late_level       (late_level[i]),
-        .late_candidate   (late_candidate[i]),
-        .issue_slot       (flight_slot[FLIGHT]),
-        .move_valid       (move_valid[i]),
-        .move_level       (move_level[i])
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .buffer_head_valid  (head[i].head_valid),
+        .buffer_head_addr   (head[i].head_addr),
+        .buffer_head_fanout (head[i].head_fanout),
+        .buffer_order_block (head[i].order_block),
+        .buffer_order_single(head[i].order_single),
+        .buffer_order_stale (head[i].order_stale),
+        .advance_valid      (head[i].advance_valid),
+        .advance_class      (head[i].advance_class),
+        .claim_valid        (head[i].claim_valid),
+        .claim_class        (head[i].claim_class),
+        .claim_outputs      (head[i].claim_outputs),
+        .claim_first        (head[i].claim_first),
+        .remove_valid       (head[i].remove_valid),
+        .remove_class       (head[i].remove_class),
+        .remove_outputs     (head[i].remove_outputs),
+        .issue_addr         (head[i].issue_addr),
+        .up                 (up),
+        .input_up           (up[i]),
+        .open               (open),
+        .outranks           (outranks),
+        .level              (level),
+        .held_any           (held_any[i]),
+        .firm_valid         (firm_valid[i]),
+        .firm_dest          (firm_dest[i]),
+        .firm_class         (firm_class[i]),
+        .early_valid        (mcast.early_valid),
+        .early_slot         (mcast.early_slot),
+        .early_claim        (early_claim[i]),
+        .offer_valid        (offer_valid[i]),
+        .offer_class        (offer_class[i]),
+        .offer_level        (offer_level[i]),
+        .early_candidate    (early_candidate[i]),
+        .late_read          (late_read),
+        .late_read_slot     (flight_slot[LATE_AFTER_EARLY-2]),
+        .late_prepare       (late_prepare),
+        .late_prepare_slot  (late_prepare_slot),
+        .older              (older),
+        .hold_row           (hold_row),
+        .hold_class_row     (hold_class_row),
+        .late_valid         (mcast.late_valid),
+        .late_in_free       (mcast.late_in_free[i]),
+        .late_claim         (late_claim[i]),
+        .late_class         (late_class[i]),
+        .late_level         (late_level[i]),
+        .late_candidate     (late_candidate[i]),
+        .issue_slot         (flight_slot[FLIGHT]),
+        .move_valid         (move_valid[i]),
+        .move_level         (move_level[i])
     );
 
     assign seen_head_valid[i]     = head[i].head_valid;
@@ -287,6 +306,28 @@ module mcq_mcast_sched
 
     assign mcast.early_in_busy[i] = early_claim[i] != '0;
     assign mcast.late_in_busy[i]  = late_claim[i] != '0;
+  end
+
+  // Order of the late candidates, the same at every output. Input k goes
+  // ahead of input i at a higher level, or at the same level when k comes
+  // first counting from the level's pointer. This is the priority filter and
+  // round-robin pick of the early allocation, rearranged so that the engine's
+  // free-input bits pass through one masked OR in each grant.
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      late_from_pointer[i] = i >= 32'(pointer[late_level[i]]);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned k = 0; k < NUM_PORTS; k++) begin
+        late_ahead[i][k] = late_level[k] > late_level[i] ||
+            (late_level[k] == late_level[i] &&
+             ((late_from_pointer[k] && !late_from_pointer[i]) ||
+              (late_from_pointer[k] == late_from_pointer[i] && k < i)));
+      end
+    end
   end
 
   // Outputs
@@ -318,7 +359,7 @@ module mcq_mcast_sched
         .early_grant    (early_grant[j]),
         .late_valid     (mcast.late_valid && mcast.late_out_free[j]),
         .late_request   (late_request),
-        .late_level     (late_level),
+        .late_ahead     (late_ahead),
         .late_take      (late_take[j]),
         .late_pick      (late_pick[j]),
         .late_grant     (late_grant[j])
