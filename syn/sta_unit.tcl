@@ -116,32 +116,36 @@ report_check_types -max_slew -max_capacitance -violators >> $out/timing.rpt
 # delay of a block model. A port with at most 150 ps (a clock-to-output and a
 # buffer or two) is counted as registered, so the unit on the other side of
 # it has the whole period less its own share.
-set buses {}
+#
+# The slack of a port is that of the worst path starting or ending there,
+# with the port's own delay, and comes from the search behind the worst slack
+# above. A search per bus with -from or -to redid the whole search each time
+# and did not finish at 32 ports on the match engine and request aggregation.
+# A port that reaches no flop and no output has an infinite slack.
+set bus_ports [dict create]
 foreach port [concat [all_inputs] [all_outputs]] {
   set name [regsub {\[[0-9]+\]$} [get_full_name $port] {}]
-  if {[lsearch -exact $buses $name] < 0 && $name ne "clk" && ![string match *rst_n $name]} {
-    lappend buses $name
+  if {$name ne "clk" && ![string match *rst_n $name]} {
+    dict lappend bus_ports $name $port
   }
 }
 set boundary [open $out/boundary.rpt w]
 puts $boundary [format "%-28s %-6s %10s %s" port dir "logic_ps" kind]
-foreach name [lsort $buses] {
-  set ports [get_ports -quiet $name]
-  if {[llength $ports] == 0} {
-    set ports [get_ports "$name\\\[*\\\]"]
-  }
+foreach name [lsort [dict keys $bus_ports]] {
+  set ports [dict get $bus_ports $name]
   set direction [get_property [lindex $ports 0] direction]
-  # One search per bus: the worst path from or to any of its ports. Ports
-  # that reach no flop and no output have no path and do not count. A query
-  # per port did not finish in 40 minutes on the 32-port crossbar.
-  if {$direction eq "input"} {
-    set paths [find_timing_paths -from $ports -path_delay max -group_path_count 1]
-  } else {
-    set paths [find_timing_paths -to $ports -path_delay max -group_path_count 1]
-  }
   set bus_slack {}
-  if {[llength $paths] > 0} {
-    set bus_slack [get_property [lindex $paths 0] slack]
+  foreach port $ports {
+    # OpenSTA gives an input that drives nothing a slack of minus its input
+    # delay, so a port whose net has no pin is passed over.
+    set net [get_nets -quiet [get_full_name $port]]
+    if {[llength $net] == 0 || [llength [get_pins -quiet -of_objects $net]] == 0} {
+      continue
+    }
+    set slack [get_property $port slack_max]
+    if {$slack ne "INF" && ($bus_slack eq "" || $slack < $bus_slack)} {
+      set bus_slack $slack
+    }
   }
   if {$bus_slack eq ""} {
     puts $boundary [format "%-28s %-6s %10s %s" $name $direction - unconstrained]
