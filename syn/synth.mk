@@ -34,11 +34,13 @@ SYNTH_KEEP_mcq_match_engine := mcq_match_iter mcq_match_complete mcq_match_store
 	mcq_match_starter_draw mcq_match_starter_accept mcq_match_starter
 SYNTH_KEEP_mcq_crossbar := mcq_crossbar_mux
 
-# Kept blocks mapped onto the cells without the generic abc pass of synth.
-# At 32 ports that pass (its fraig and scorr) ran for over 13 minutes on the
-# starter's draw without finishing, and the three starter blocks map in about
-# a minute without it.
-SYNTH_DIRECT_mcq_match_engine := mcq_match_starter_draw mcq_match_starter_accept mcq_match_starter
+# Kept blocks, and unit wrappers, mapped onto the cells without the generic
+# abc pass of synth. At 32 ports that pass (its fraig and scorr) ran for over
+# 13 minutes on the starter's draw and nine on the iteration bank without
+# finishing. The timing-driven abc run onto the cells still restructures the
+# logic with its own choice computation.
+SYNTH_DIRECT_mcq_match_engine := mcq_match_iter mcq_match_complete mcq_match_store \
+	mcq_match_starter_draw mcq_match_starter_accept mcq_match_starter mcq_match_engine_syn
 
 # Kept blocks timed as Liberty models of themselves. The 32-port crossbar has
 # about two million gates, more than OpenSTA reads in the memory we have.
