@@ -8,6 +8,13 @@ set out $::env(SYN_OUT)
 set lib_dir $::env(SYN_LIB_DIR)
 set period $::env(SYN_CLOCK_PS)
 
+# Wall-clock marks in the log show where a long run spends its time
+proc mark {text} {
+  puts "mark [clock format [clock seconds] -format %H:%M:%S] $text"
+}
+
+mark "libraries"
+
 foreach lib [list \
     asap7sc7p5t_AO_RVT_SS_nldm_211120.lib \
     asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib \
@@ -40,11 +47,13 @@ if {[llength $abstract] > 0} {
 } else {
   read_verilog $out/netlist.v
 }
+mark "link"
 link_design $top
 
 # Every data port gets 20 % of the period outside the unit, as the maximum
 # delay, and none as the minimum
 set io_delay [expr {0.2 * $period}]
+mark "constraints"
 create_clock -name clk -period $period [get_ports clk]
 set resets [get_ports -quiet *rst_n]
 set data_inputs [delete_from_list [all_inputs] [concat [get_ports clk] $resets]]
@@ -73,7 +82,9 @@ foreach name $::env(SYN_STATIC_INPUTS) {
   }
 }
 
+mark "search"
 set worst [worst_slack -max]
+mark "count"
 set cells 0
 set flops 0
 set macros 0
@@ -105,6 +116,7 @@ puts $report "flops $flops"
 puts $report "macros $macros"
 close $report
 
+mark "reports"
 report_checks -path_delay max -format full_clock_expanded -digits 1 \
     -fields {fanout cap slew} >> $out/timing.rpt
 report_tns -digits 1 >> $out/timing.rpt
@@ -122,6 +134,7 @@ report_check_types -max_slew -max_capacitance -violators >> $out/timing.rpt
 # above. A search per bus with -from or -to redid the whole search each time
 # and did not finish at 32 ports on the match engine and request aggregation.
 # A port that reaches no flop and no output has an infinite slack.
+mark "boundary"
 set bus_ports [dict create]
 foreach port [concat [all_inputs] [all_outputs]] {
   set name [regsub {\[[0-9]+\]$} [get_full_name $port] {}]
