@@ -42,6 +42,12 @@ SYNTH_KEEP_mcq_crossbar := mcq_crossbar_mux
 SYNTH_DIRECT_mcq_match_engine := mcq_match_iter mcq_match_complete mcq_match_store \
 	mcq_match_starter_draw mcq_match_starter_accept mcq_match_starter mcq_match_engine_syn
 
+# Modules whose mapping buffers every high-fanout input, flop output and kept
+# block output (abc's buffer -p), and, where the module is a kept block, puts
+# a buffer on each of its input pins, so that a net into an array of kept
+# blocks sees one buffer per block
+SYNTH_BUFFER_mcq_match_engine := $(SYNTH_KEEP_mcq_match_engine) mcq_match_engine_syn
+
 # Kept blocks timed as Liberty models of themselves. The 32-port crossbar has
 # about two million gates, more than OpenSTA reads in the memory we have.
 SYNTH_ABSTRACT_mcq_crossbar := mcq_crossbar_mux
@@ -87,7 +93,7 @@ $(SYNTH_DIR)/$(1)/timing.rpt: $(call synth_unit_files,$(1)) syn/synth_unit.tcl s
 	rm -rf $(SYNTH_DIR)/$(1)
 	mkdir -p $(SYNTH_DIR)/$(1)
 	TMPDIR=/tmp TERM=xterm SYN_TOP=$(1)_syn SYN_KEEP="$(SYNTH_KEEP_$(1))" SYN_DIRECT="$(SYNTH_DIRECT_$(1))" \
-	  SYN_OUT=$(SYNTH_DIR)/$(1) \
+	  SYN_BUFFER="$(SYNTH_BUFFER_$(1))" SYN_OUT=$(SYNTH_DIR)/$(1) \
 	  SYN_FILES="$$(call synth_unit_files,$(1))" \
 	  SYN_DEFINES="MCQ_NUM_PORTS=$(SYNTH_PORTS) MCQ_ASAP7_MACROS" \
 	  SYN_LIB_DIR=$(SYNTH_DIR)/lib SYN_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" SYN_CLOCK_PS=$(SYNTH_CLOCK_PS) \

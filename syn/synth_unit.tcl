@@ -1,7 +1,7 @@
 # Unit synthesis with Yosys onto the ASAP7 RVT slow-corner cells.
-# Environment: SYN_TOP, SYN_KEEP, SYN_DIRECT, SYN_FILES, SYN_DEFINES,
-# SYN_OUT, SYN_LIB_DIR, SYN_MACRO_LIBS, SYN_CLOCK_PS and SYN_ABC_SCRIPT, all
-# set by syn/synth.mk.
+# Environment: SYN_TOP, SYN_KEEP, SYN_DIRECT, SYN_BUFFER, SYN_FILES,
+# SYN_DEFINES, SYN_OUT, SYN_LIB_DIR, SYN_MACRO_LIBS, SYN_CLOCK_PS and
+# SYN_ABC_SCRIPT, all set by syn/synth.mk.
 
 yosys -import
 
@@ -13,6 +13,10 @@ if {[info exists ::env(SYN_KEEP)]} {
 set direct_modules {}
 if {[info exists ::env(SYN_DIRECT)]} {
   set direct_modules $::env(SYN_DIRECT)
+}
+set buffer_modules {}
+if {[info exists ::env(SYN_BUFFER)]} {
+  set buffer_modules $::env(SYN_BUFFER)
 }
 set out $::env(SYN_OUT)
 set lib_dir $::env(SYN_LIB_DIR)
@@ -52,6 +56,18 @@ puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
 close $constr
 
+# The same abc script with buffer trees on the primary inputs as well, which
+# are the module's inputs and the outputs of flops and kept blocks
+set script [open $::env(SYN_ABC_SCRIPT) r]
+set text [read $script]
+close $script
+if {![regsub -line {^buffer -c$} $text {buffer -c -p} text]} {
+  error "no buffer step in $::env(SYN_ABC_SCRIPT)"
+}
+set script [open $out/abc_buffer.script w]
+puts -nonewline $script $text
+close $script
+
 proc read_design {design_top blackboxes} {
   global cell_libs macro_libs
   design -reset
@@ -78,7 +94,7 @@ proc mark {text} {
 }
 
 proc map_design {design_top report_name} {
-  global dff_lib dont_use lib_args stat_args out clock_ps direct_modules
+  global dff_lib dont_use lib_args stat_args out clock_ps direct_modules buffer_modules top
   mark "synth $design_top"
   if {[lsearch -exact $direct_modules $design_top] >= 0} {
     synth -flatten -noabc -top $design_top
@@ -89,8 +105,21 @@ proc map_design {design_top report_name} {
   dfflibmap -liberty $dff_lib {*}$dont_use
   opt
   setundef -zero
+  set abc_script $::env(SYN_ABC_SCRIPT)
+  if {[lsearch -exact $buffer_modules $design_top] >= 0} {
+    # A port of a kept block is a single load to the module around it, while
+    # inside it can fan out to many gates, and across an array of blocks one
+    # net then reaches thousands of pins with no buffer. Each input bit of a
+    # kept block therefore drives a buffer of its own, and abc builds the
+    # fanout tree behind it. The unit's own inputs are driven by a buffer in
+    # the timing run already.
+    if {$design_top ne $top} {
+      iopadmap -bits -inpad BUFx2_ASAP7_75t_R Y:A i:* w:clk %d w:rst_n %d
+    }
+    set abc_script $out/abc_buffer.script
+  }
   mark "abc $design_top"
-  abc -script $::env(SYN_ABC_SCRIPT) {*}$lib_args {*}$dont_use \
+  abc -script $abc_script {*}$lib_args {*}$dont_use \
       -constr $out/abc.constr -D $clock_ps
   mark "abc done $design_top"
   splitnets
