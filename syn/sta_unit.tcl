@@ -1,6 +1,6 @@
 # Setup timing of one synthesized unit at the ASAP7 slow corner (times in ps).
 # Environment: SYN_TOP, SYN_UNIT, SYN_OUT, SYN_LIB_DIR, SYN_MACRO_LIBS,
-# SYN_CLOCK_PS, SYN_STATIC_INPUTS and SYN_ABSTRACT.
+# SYN_CLOCK_PS, SYN_STATIC_INPUTS, SYN_ABSTRACT and SYN_INPUT_GROUP.
 
 set top $::env(SYN_TOP)
 set unit $::env(SYN_UNIT)
@@ -53,37 +53,91 @@ link_design $top
 # Every data port gets 20 % of the period outside the unit, as the maximum
 # delay, and none as the minimum
 set io_delay [expr {0.2 * $period}]
-mark "constraints"
-create_clock -name clk -period $period [get_ports clk]
 set resets [get_ports -quiet *rst_n]
 set data_inputs [delete_from_list [all_inputs] [concat [get_ports clk] $resets]]
-set_input_delay -max $io_delay -clock clk $data_inputs
-set_input_delay -min 0 -clock clk $data_inputs
-set_output_delay -max $io_delay -clock clk [all_outputs]
-set_output_delay -min 0 -clock clk [all_outputs]
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
-set_load 3.898 [all_outputs]
 
-# The synchronous resets come from the reset synchronizers and reach every
-# flop, so their trees are built in layout. We time data pins only before
-# placement and leave the resets to the layout flow.
-if {[llength $resets] > 0} {
-  set_false_path -from $resets
+# OpenSTA gives the arrival at each input port a tag of its own input delay,
+# and its search grows with the square of the number of such ports: at
+# 8 ports request aggregation took 37 s with all 3,840 inputs and 3 s with a
+# quarter of them. A unit with SYN_INPUT_GROUP set is therefore searched
+# once per group of that many inputs, from a cleared state each time, with
+# the other inputs unconstrained. Every path from a flop is timed in every
+# group and every path from an input in its own, so the worst slack and the
+# slack of every port are those of one search with all inputs.
+set group_size [llength $data_inputs]
+if {[info exists ::env(SYN_INPUT_GROUP)] && $::env(SYN_INPUT_GROUP) ne ""} {
+  set group_size $::env(SYN_INPUT_GROUP)
+}
+set groups {}
+for {set first 0} {$first < [llength $data_inputs]} {incr first $group_size} {
+  lappend groups [lrange $data_inputs $first [expr {$first + $group_size - 1}]]
 }
 
-# The port number of a per-port unit is a constant at its instance
-foreach name $::env(SYN_STATIC_INPUTS) {
-  set static [get_ports -quiet $name]
-  if {[llength $static] == 0} {
-    set static [get_ports -quiet "$name\\\[*\\\]"]
+proc constrain {group_inputs} {
+  global period io_delay resets data_inputs
+  create_clock -name clk -period $period [get_ports clk]
+  set_input_delay -max $io_delay -clock clk $group_inputs
+  set_input_delay -min 0 -clock clk $group_inputs
+  set_output_delay -max $io_delay -clock clk [all_outputs]
+  set_output_delay -min 0 -clock clk [all_outputs]
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+  set_load 3.898 [all_outputs]
+
+  # The synchronous resets come from the reset synchronizers and reach every
+  # flop, so their trees are built in layout. We time data pins only before
+  # placement and leave the resets to the layout flow.
+  if {[llength $resets] > 0} {
+    set_false_path -from $resets
   }
-  if {[llength $static] > 0} {
-    set_false_path -from $static
+
+  # The port number of a per-port unit is a constant at its instance
+  foreach name $::env(SYN_STATIC_INPUTS) {
+    set static [get_ports -quiet $name]
+    if {[llength $static] == 0} {
+      set static [get_ports -quiet "$name\\\[*\\\]"]
+    }
+    if {[llength $static] > 0} {
+      set_false_path -from $static
+    }
   }
 }
 
-mark "search"
-set worst [worst_slack -max]
+# Search per group, keeping the worst slack and each port's slack
+set worst {}
+set worst_group 0
+set port_slack [dict create]
+set index 0
+foreach group $groups {
+  mark "search [expr {$index + 1}] of [llength $groups]"
+  if {$index > 0} {
+    sta::clear_sta
+  }
+  constrain $group
+  set slack [worst_slack -max]
+  if {$worst eq "" || $slack < $worst} {
+    set worst $slack
+    set worst_group $index
+  }
+  foreach port [concat $group [all_outputs]] {
+    set name [get_full_name $port]
+    set value [get_property $port slack_max]
+    if {$value eq "INF"} {
+      continue
+    }
+    if {![dict exists $port_slack $name] || $value < [dict get $port_slack $name]} {
+      dict set port_slack $name $value
+    }
+  }
+  incr index
+}
+
+# The path and violation reports come from the group with the worst slack
+if {[llength $groups] > 1} {
+  mark "search of group [expr {$worst_group + 1}] for the reports"
+  sta::clear_sta
+  constrain [lindex $groups $worst_group]
+}
+
 mark "count"
 set cells 0
 set flops 0
@@ -110,6 +164,7 @@ set report [open $out/timing.rpt w]
 puts $report "unit $unit"
 puts $report "clock_period_ps $period"
 puts $report "io_delay_ps $io_delay"
+puts $report "input_groups [llength $groups]"
 puts $report "worst_setup_slack_ps [format %.1f $worst]"
 puts $report "cells $cells"
 puts $report "flops $flops"
@@ -130,10 +185,10 @@ report_check_types -max_slew -max_capacitance -violators >> $out/timing.rpt
 # it has the whole period less its own share.
 #
 # The slack of a port is that of the worst path starting or ending there,
-# with the port's own delay, and comes from the search behind the worst slack
-# above. A search per bus with -from or -to redid the whole search each time
-# and did not finish at 32 ports on the match engine and request aggregation.
-# A port that reaches no flop and no output has an infinite slack.
+# with the port's own delay, and comes from the searches behind the worst
+# slack above. A search per bus with -from or -to redid the whole search each
+# time and did not finish at 32 ports on request aggregation. A port that
+# reaches no flop and no output has an infinite slack.
 mark "boundary"
 set bus_ports [dict create]
 foreach port [concat [all_inputs] [all_outputs]] {
@@ -155,9 +210,12 @@ foreach name [lsort [dict keys $bus_ports]] {
     if {[llength $net] == 0 || [llength [get_pins -quiet -of_objects $net]] == 0} {
       continue
     }
-    set slack [get_property $port slack_max]
-    if {$slack ne "INF" && ($bus_slack eq "" || $slack < $bus_slack)} {
-      set bus_slack $slack
+    set port_name [get_full_name $port]
+    if {[dict exists $port_slack $port_name]} {
+      set slack [dict get $port_slack $port_name]
+      if {$bus_slack eq "" || $slack < $bus_slack} {
+        set bus_slack $slack
+      }
     }
   }
   if {$bus_slack eq ""} {

@@ -54,6 +54,11 @@ SYNTH_ABSTRACT_mcq_crossbar := mcq_crossbar_mux
 # Request aggregation repeats one row 32 times, so its rows are timed as models
 SYNTH_ABSTRACT_mcq_request_agg := mcq_request_agg_row
 
+# Units searched in groups of this many inputs, because the search of
+# OpenSTA grows with the square of the number of inputs (syn/sta_unit.tcl).
+# Request aggregation has 44,698 inputs at 32 ports, most of them holds.
+SYNTH_INPUT_GROUP_mcq_request_agg := 2048
+
 # Inputs that are constant in the switch top and not timed: the port number
 # of a per-port unit is tied off at its instance
 SYNTH_STATIC_INPUTS := port_id
@@ -108,7 +113,7 @@ $(SYNTH_DIR)/$(1)/timing.rpt: $(call synth_unit_files,$(1)) syn/synth_unit.tcl s
 	done
 	TMPDIR=/tmp SYN_TOP=$(1)_syn SYN_UNIT=$(1) SYN_OUT=$(SYNTH_DIR)/$(1) SYN_ABSTRACT="$(SYNTH_ABSTRACT_$(1))" \
 	  SYN_LIB_DIR=$(SYNTH_DIR)/lib SYN_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" SYN_CLOCK_PS=$(SYNTH_CLOCK_PS) \
-	  SYN_STATIC_INPUTS="$(SYNTH_STATIC_INPUTS)" \
+	  SYN_STATIC_INPUTS="$(SYNTH_STATIC_INPUTS)" SYN_INPUT_GROUP="$(SYNTH_INPUT_GROUP_$(1))" \
 	  sta -no_init -no_splash -exit syn/sta_unit.tcl > $(SYNTH_DIR)/$(1)/sta.log 2>&1
 	grep -E "^$(1) WNS -?[0-9]+ cells [0-9]+ flops [0-9]+ macros [0-9]+$$$$" $(SYNTH_DIR)/$(1)/sta.log \
 	  > $(SYNTH_DIR)/$(1)/summary.txt
