@@ -56,14 +56,13 @@ set io_delay [expr {0.2 * $period}]
 set resets [get_ports -quiet *rst_n]
 set data_inputs [delete_from_list [all_inputs] [concat [get_ports clk] $resets]]
 
-# OpenSTA gives the arrival at each input port a tag of its own input delay,
-# and its search grows with the square of the number of such ports: at
-# 8 ports request aggregation took 37 s with all 3,840 inputs and 3 s with a
-# quarter of them. A unit with SYN_INPUT_GROUP set is therefore searched
-# once per group of that many inputs, from a cleared state each time, with
-# the other inputs unconstrained. Every path from a flop is timed in every
-# group and every path from an input in its own, so the worst slack and the
-# slack of every port are those of one search with all inputs.
+# OpenSTA tags the arrival at each input port with the port's own input
+# delay, and its search grows with the square of the number of such ports. A
+# unit with SYN_INPUT_GROUP set is therefore searched once per group of that
+# many inputs, from a cleared state, with the other inputs unconstrained.
+# Every path from a flop is timed in every group and every path from an input
+# in its own, so the worst slack and each port's slack are those of a single
+# search with every input constrained.
 set group_size [llength $data_inputs]
 if {[info exists ::env(SYN_INPUT_GROUP)] && $::env(SYN_INPUT_GROUP) ne ""} {
   set group_size $::env(SYN_INPUT_GROUP)
