@@ -58,15 +58,17 @@ close $constr
 
 # The same abc script with buffer trees on the primary inputs as well, which
 # are the module's inputs and the outputs of flops and kept blocks
-set script [open $::env(SYN_ABC_SCRIPT) r]
-set text [read $script]
-close $script
-if {![regsub -line {^buffer -c$} $text {buffer -c -p} text]} {
-  error "no buffer step in $::env(SYN_ABC_SCRIPT)"
+if {[llength $buffer_modules] > 0} {
+  set script [open $::env(SYN_ABC_SCRIPT) r]
+  set text [read $script]
+  close $script
+  if {![regsub -line {^buffer -c$} $text {buffer -c -p} text]} {
+    error "no buffer step in $::env(SYN_ABC_SCRIPT)"
+  }
+  set script [open $out/abc_buffer.script w]
+  puts -nonewline $script $text
+  close $script
 }
-set script [open $out/abc_buffer.script w]
-puts -nonewline $script $text
-close $script
 
 proc read_design {design_top blackboxes} {
   global cell_libs macro_libs
