@@ -35,11 +35,19 @@ SYNTH_KEEP_mcq_match_engine := mcq_match_iter mcq_match_complete mcq_match_store
 SYNTH_KEEP_mcq_crossbar := mcq_crossbar_mux
 SYNTH_KEEP_mcq_mcast_sched := mcq_mcast_sched_grant mcq_mcast_sched_head
 
-# Kept blocks mapped onto the cells without the generic abc pass of synth.
-# At 32 ports that pass (its fraig and scorr) ran for over 13 minutes on the
-# starter's draw without finishing, and the three starter blocks map in about
-# a minute without it.
-SYNTH_DIRECT_mcq_match_engine := mcq_match_starter_draw mcq_match_starter_accept mcq_match_starter
+# Kept blocks, and unit wrappers, mapped onto the cells without the generic
+# abc pass of synth. At 32 ports that pass (its fraig and scorr) ran for over
+# 13 minutes on the starter's draw and nine on the iteration bank without
+# finishing. The timing-driven abc run onto the cells still restructures the
+# logic with its own choice computation.
+SYNTH_DIRECT_mcq_match_engine := mcq_match_iter mcq_match_complete mcq_match_store \
+	mcq_match_starter_draw mcq_match_starter_accept mcq_match_starter mcq_match_engine_syn
+
+# Modules whose mapping buffers every high-fanout input, flop output and kept
+# block output (abc's buffer -p), and, where the module is a kept block, puts
+# a buffer on each of its input pins, so that a net into an array of kept
+# blocks sees one buffer per block
+SYNTH_BUFFER_mcq_match_engine := $(SYNTH_KEEP_mcq_match_engine) mcq_match_engine_syn
 
 # Kept blocks timed as Liberty models of themselves. The 32-port crossbar has
 # about two million gates, more than OpenSTA reads in the memory we have.
@@ -50,6 +58,11 @@ SYNTH_ABSTRACT_mcq_request_agg := mcq_request_agg_row
 # its flat timing is slow: at 16 ports OpenSTA took 16 minutes to the worst
 # slack. The models read 35 ps optimistic at 8 ports (syn/README.rst).
 SYNTH_ABSTRACT_mcq_mcast_sched := mcq_mcast_sched_grant mcq_mcast_sched_head
+
+# Units searched in groups of this many inputs, because the search of
+# OpenSTA grows with the square of the number of inputs (syn/sta_unit.tcl).
+# Request aggregation has 44,698 inputs at 32 ports, most of them holds.
+SYNTH_INPUT_GROUP_mcq_request_agg := 2048
 
 # Inputs that are constant in the switch top and not timed: the port number
 # of a per-port unit is tied off at its instance
@@ -90,7 +103,7 @@ $(SYNTH_DIR)/$(1)/timing.rpt: $(call synth_unit_files,$(1)) syn/synth_unit.tcl s
 	rm -rf $(SYNTH_DIR)/$(1)
 	mkdir -p $(SYNTH_DIR)/$(1)
 	TMPDIR=/tmp TERM=xterm SYN_TOP=$(1)_syn SYN_KEEP="$(SYNTH_KEEP_$(1))" SYN_DIRECT="$(SYNTH_DIRECT_$(1))" \
-	  SYN_OUT=$(SYNTH_DIR)/$(1) \
+	  SYN_BUFFER="$(SYNTH_BUFFER_$(1))" SYN_OUT=$(SYNTH_DIR)/$(1) \
 	  SYN_FILES="$$(call synth_unit_files,$(1))" \
 	  SYN_DEFINES="MCQ_NUM_PORTS=$(SYNTH_PORTS) MCQ_ASAP7_MACROS" \
 	  SYN_LIB_DIR=$(SYNTH_DIR)/lib SYN_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" SYN_CLOCK_PS=$(SYNTH_CLOCK_PS) \
@@ -105,7 +118,7 @@ $(SYNTH_DIR)/$(1)/timing.rpt: $(call synth_unit_files,$(1)) syn/synth_unit.tcl s
 	done
 	TMPDIR=/tmp SYN_TOP=$(1)_syn SYN_UNIT=$(1) SYN_OUT=$(SYNTH_DIR)/$(1) SYN_ABSTRACT="$(SYNTH_ABSTRACT_$(1))" \
 	  SYN_LIB_DIR=$(SYNTH_DIR)/lib SYN_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" SYN_CLOCK_PS=$(SYNTH_CLOCK_PS) \
-	  SYN_STATIC_INPUTS="$(SYNTH_STATIC_INPUTS)" \
+	  SYN_STATIC_INPUTS="$(SYNTH_STATIC_INPUTS)" SYN_INPUT_GROUP="$(SYNTH_INPUT_GROUP_$(1))" \
 	  sta -no_init -no_splash -exit syn/sta_unit.tcl > $(SYNTH_DIR)/$(1)/sta.log 2>&1
 	grep -E "^$(1) WNS -?[0-9]+ cells [0-9]+ flops [0-9]+ macros [0-9]+$$$$" $(SYNTH_DIR)/$(1)/sta.log \
 	  > $(SYNTH_DIR)/$(1)/summary.txt
