@@ -86,9 +86,9 @@ $(foreach unit,$(SYNTH_ALL_UNITS),$(eval synth-$(unit): $(SYNTH_DIR)/$(unit)/tim
 
 $(SYNTH_DIR)/lib/%.lib: | $(SYNTH_DIR)/lib
 	@test -n "$(FLOW_HOME)" || { echo "FAIL synth: FLOW_HOME is not set"; exit 1; }
-	if [ -f $(SYNTH_LIB_SRC)/$*.lib.gz ]; then gunzip -c $(SYNTH_LIB_SRC)/$*.lib.gz > $@.tmp; \
-	else cp $(SYNTH_LIB_SRC)/$*.lib $@.tmp; fi
-	mv $@.tmp $@
+	if [ -f $(SYNTH_LIB_SRC)/$*.lib.gz ]; then gunzip -c $(SYNTH_LIB_SRC)/$*.lib.gz > $@.$$$$; \
+	else cp $(SYNTH_LIB_SRC)/$*.lib $@.$$$$; fi; \
+	mv $@.$$$$ $@
 
 $(SYNTH_DIR)/lib:
 	mkdir -p $@
