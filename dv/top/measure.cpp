@@ -28,13 +28,18 @@ void measure_zero_load(Env& env, const std::vector<int>& ports, int samples, Lat
         table.add(cell.src, cell.dest, first - cell.arrival);
     };
 
-    // Inputs send a permutation at once, so no two cells meet at an input or an output
+    // Inputs send a permutation at once, so no two cells meet at an input or an
+    // output. A cell is pending only once its last beat is in, so each round
+    // waits for the delivery of all its cells.
     const size_t n = ports.size();
     for (int s = 0; s < samples; ++s) {
         for (size_t shift = 0; shift < n; ++shift) {
             env.run(static_cast<uint64_t>(env.rng.range(0, 7)));
+            const uint64_t delivered = env.scoreboard.total_delivered;
             for (size_t i = 0; i < n; ++i) env.make_cell(ports[i], ports[(i + shift) % n], 0);
-            if (!env.run_until([&] { return env.scoreboard.pending() == 0; }, 4000))
+            if (!env.run_until(
+                    [&] { return env.scoreboard.total_delivered >= delivered + n && env.scoreboard.pending() == 0; },
+                    4000))
                 throw TestFailure("zero-load cells were not delivered");
             env.run(8);
         }

@@ -956,6 +956,13 @@ void test_perf_tput(Env& env, const TestArgs& args) {
                 static_cast<unsigned long long>(r.offered), static_cast<unsigned long long>(r.delivered_bound),
                 100.0 * ratio, 100.0 * naive);
     env.require(ratio >= 0.995, "delivered throughput below 99.5% of offered load");
+
+    // The drain alone would pass a switch a little below the load, because its
+    // backlog leaves during the drain. Counted at the window end, the cells
+    // still queued should be about the mean total queue, which the queue
+    // target bounds by 5N*load/(2(1-load)), this share of the offered cells.
+    const double queued_share = 5.0 / (2.0 * (1.0 - load) * static_cast<double>(slots));
+    env.require(naive >= 0.995 - queued_share, "throughput counted at the window end below 99.5% less the queue bound");
 }
 
 void test_sim_speed(Env& env, const TestArgs& args) {
