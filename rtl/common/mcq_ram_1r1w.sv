@@ -3,11 +3,13 @@
 // every other cycle. A read and a write of one address in the same cycle are
 // not allowed, and the bound checker flags them. With MCQ_ASAP7_MACROS
 // defined, an array of more than 4,096 bits is built from fakeregfile macros
-// and a smaller one from flops.
+// and a smaller one from flops, unless FORCE_MACROS puts it on macros at any
+// size.
 module mcq_ram_1r1w #(
-    parameter  int unsigned WIDTH  = 32,
-    parameter  int unsigned DEPTH  = 256,
-    localparam int unsigned ADDR_W = $clog2(DEPTH)
+    parameter  int unsigned WIDTH        = 32,
+    parameter  int unsigned DEPTH        = 256,
+    parameter  bit          FORCE_MACROS = 1'b0,
+    localparam int unsigned ADDR_W       = $clog2(DEPTH)
 ) (
     input  logic              clk,
     input  logic              wr_en,
@@ -22,12 +24,13 @@ module mcq_ram_1r1w #(
     $error("mcq_ram_1r1w: DEPTH must be at least 2");
   end
 
-`ifdef MCQ_ASAP7_MACROS
   localparam int unsigned FLOP_LIMIT_BITS = 4096;
-  localparam bit USE_MACROS = (WIDTH * DEPTH > FLOP_LIMIT_BITS);
+`ifdef MCQ_ASAP7_MACROS
+  localparam bit MACROS_PRESENT = 1'b1;
 `else
-  localparam bit USE_MACROS = 1'b0;
+  localparam bit MACROS_PRESENT = 1'b0;
 `endif
+  localparam bit USE_MACROS = MACROS_PRESENT && (FORCE_MACROS || (WIDTH * DEPTH > FLOP_LIMIT_BITS));
 
   // The tile arrays are only referenced under the define, so a build without
   // it needs neither them nor their package.

@@ -59,13 +59,13 @@ module mcq_ingress_buffer_queue
     // Drain of a flushed port's VOQ, in an issue cycle without an issue here.
     // A drained cell is not read out, and its buffer is freed one cycle after
     // its head is known.
-    input  logic       drain_valid,
-    input  voq_t       drain_voq,
-    output logic       drain_busy,
-    output logic       drain_free_valid,
-    output ib_addr_t   drain_free_addr,
-    output class_t     drain_free_class,
-    output class_t     dequeue_class,
+    input  logic     drain_valid,
+    input  voq_t     drain_voq,
+    output logic     drain_busy,
+    output logic     drain_free_valid,
+    output ib_addr_t drain_free_addr,
+    output class_t   drain_free_class,
+    output class_t   dequeue_class,
 
     // Dequeued cells, attributes one cycle later
     output logic       deq_valid,
@@ -412,9 +412,12 @@ module mcq_ingress_buffer_queue
   assign head_write_voq      = (e0_valid && !e0.mcast) ? voq_t'(e0.queue_index) : s3_voq;
   assign head_write_addr     = (e0_valid && !e0.mcast) ? e0.addr : s3_next;
 
+  // Heads and tails are under the wrappers' flop limit, but on macros they
+  // save about 5,200 flops per input
   mcq_ram_1r1w #(
-      .WIDTH(IB_ADDR_W),
-      .DEPTH(NUM_VOQ)
+      .WIDTH       (IB_ADDR_W),
+      .DEPTH       (NUM_VOQ),
+      .FORCE_MACROS(1'b1)
   ) u_head (
       .clk    (clk),
       .wr_en  (head_write && rst_n),
@@ -426,8 +429,9 @@ module mcq_ingress_buffer_queue
   );
 
   mcq_ram_1r1w #(
-      .WIDTH(IB_ADDR_W),
-      .DEPTH(NUM_QUEUES)
+      .WIDTH       (IB_ADDR_W),
+      .DEPTH       (NUM_QUEUES),
+      .FORCE_MACROS(1'b1)
   ) u_tail (
       .clk    (clk),
       .wr_en  (e1_valid && rst_n),
