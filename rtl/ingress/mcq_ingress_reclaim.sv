@@ -77,12 +77,16 @@ module mcq_ingress_reclaim
 
   // Quarantine
   logic        [  NUM_QUEUES-1:0] covered;
+  logic        [  NUM_QUEUES-1:0] covered_next;
+  logic                           cover_load;
   logic        [    SETTLE_W-1:0] settle;
   logic                           enter;
   logic                           release_any;
   logic        [  NUM_QUEUES-1:0] release_first;
   logic        [  NUM_QUEUES-1:0] quarantine_next;
   queue_t                         release_pick;
+  logic        [  NUM_QUEUES-1:0] next_first;
+  queue_t                         next_pick;
 
   // Walk
   walk_state_e                    state;
@@ -135,23 +139,37 @@ module mcq_ingress_reclaim
   end
 
   // Release order: lowest queue first. The pick and its encoding are trees,
-  // because a loop over the 264 queues maps onto a chain of that depth.
-  mcq_rr_pick #(
-      .N(NUM_QUEUES)
-  ) u_release_pick (
-      .req  (covered),
-      .ptr  ('0),
-      .grant(release_first)
-  );
+  // because a loop over the 264 queues maps onto a chain of that depth. We
+  // pick from the next cover set and register the result, so the release
+  // leaves this unit from flops. Request aggregation adds logic of its own
+  // to it before its registers.
+  assign cover_load = (state == WALK_IDLE) && (quarantined != '0) && (settle == '0) && !enter;
 
   always_comb begin
-    release_pick = '0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      release_pick = release_pick | (release_first[q] ? queue_t'(q) : '0);
+    covered_next = covered;
+    if (cover_load) begin
+      covered_next = quarantined;
+    end
+    if (release_valid) begin
+      covered_next = covered & ~release_first;
     end
   end
 
-  assign release_any   = covered != '0;
+  mcq_rr_pick #(
+      .N(NUM_QUEUES)
+  ) u_release_pick (
+      .req  (covered_next),
+      .ptr  ('0),
+      .grant(next_first)
+  );
+
+  always_comb begin
+    next_pick = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      next_pick = next_pick | (next_first[q] ? queue_t'(q) : '0);
+    end
+  end
+
   assign release_valid = (state == WALK_RELEASE) && release_any;
   assign release_queue = release_pick;
 
@@ -169,16 +187,17 @@ module mcq_ingress_reclaim
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      quarantined <= '0;
-      covered     <= '0;
+      quarantined   <= '0;
+      covered       <= '0;
+      release_any   <= 1'b0;
+      release_first <= '0;
+      release_pick  <= '0;
     end else begin
-      quarantined <= quarantine_next;
-      if (state == WALK_IDLE && quarantined != '0 && settle == '0 && !enter) begin
-        covered <= quarantined;
-      end
-      if (release_valid) begin
-        covered <= covered & ~release_first;
-      end
+      quarantined   <= quarantine_next;
+      covered       <= covered_next;
+      release_any   <= covered_next != '0;
+      release_first <= next_first;
+      release_pick  <= next_pick;
     end
   end
 
@@ -199,7 +218,7 @@ module mcq_ingress_reclaim
       attr_read_q <= attr_read;
       case (state)
         WALK_IDLE: begin
-          if (quarantined != '0 && settle == '0 && !enter) begin
+          if (cover_load) begin
             walk_addr  <= '0;
             walk_limit <= used_limit;
             state      <= (used_limit == '0) ? WALK_RELEASE : WALK_READ;

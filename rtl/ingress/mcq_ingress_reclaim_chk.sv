@@ -11,6 +11,9 @@ module mcq_ingress_reclaim_chk
     input logic   [NUM_QUEUES-1:0] quarantined,
     input logic                    release_valid,
     input queue_t                  release_queue,
+    input logic   [NUM_QUEUES-1:0] covered,
+    input logic   [NUM_QUEUES-1:0] release_first,
+    input logic                    release_any,
     input logic                    walk_read,
     input logic                    walk_check,
     input logic                    walk_busy,
@@ -60,6 +63,19 @@ module mcq_ingress_reclaim_chk
   else
     $error(
         "mcq_ingress_reclaim %0d: VOQ %0d released with a dequeue in flight", port_id, release_queue
+    );
+
+  // The pick is registered from the next cover set, so it must still be the
+  // lowest covered queue when it is used
+  release_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (release_any == (covered != '0)) && (release_first == (covered & (~covered + 1'b1)))
+      && (!release_any || (release_first == (NUM_QUEUES'(1) << release_queue))))
+  else
+    $error(
+        "mcq_ingress_reclaim %0d: release pick %0d is not the lowest covered queue",
+        port_id,
+        release_queue
     );
 
   // A commit for a frozen queue is dropped, so nothing is linked into a queue
