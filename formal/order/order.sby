@@ -27,5 +27,6 @@ order.f
 ../../rtl/if/mcq_sched_count_if.sv
 ../../rtl/common/mcq_rr_pick.sv
 ../../rtl/common/mcq_fifo.sv
+../../rtl/common/mcq_ram_1r1w.sv
 ../../rtl/ingress/mcq_ingress_order.sv
 mcq_order_formal.sv

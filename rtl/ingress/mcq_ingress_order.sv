@@ -3,13 +3,15 @@
 // claims and removals of j, and a unicast cell joins its VOQ's schedulable
 // count only once the claims have reached the count it saw at enqueue (its
 // barrier). A VOQ holding unreleased cells keeps the first of them, the
-// frontier, in flops, and a round-robin walker releases ready frontiers one
-// per step, following the link RAM on its spare reads to the next frontier.
+// frontier, with its barrier in flops and its address in a small RAM, and a
+// round-robin walker releases ready frontiers one per step, following the
+// link RAM on its spare reads to the next frontier.
 //
-// Walker pipeline: pick a ready VOQ and count its frontier as released (P),
-// read the frontier's link entry, or unblock the VOQ if that was its last
-// unreleased cell (Q), install the next cell and its barrier (D). A VOQ is
-// not ready from P to D, so one VOQ is released at most every three cycles.
+// Walker pipeline: pick a ready VOQ, count its frontier as released and read
+// its address (P), read the frontier's link entry, or unblock the VOQ if that
+// was its last unreleased cell (Q), install the next cell and its barrier
+// (D). A VOQ is not ready from P to D, so one VOQ is released at most every
+// three cycles.
 //
 // Link RAM read budget per slot: one enqueue link write, up to two dequeue
 // reads on the even phases, and the rest shared by the walker and the
@@ -88,7 +90,6 @@ module mcq_ingress_order
   // Frontiers
   logic     [    NUM_VOQ-1:0] blocked;
   logic     [    NUM_VOQ-1:0] moving;
-  ib_addr_t [    NUM_VOQ-1:0] front_addr;
   barrier_t [    NUM_VOQ-1:0] front_barrier;
   logic     [    NUM_VOQ-1:0] ready;
 
@@ -117,6 +118,19 @@ module mcq_ingress_order
   logic                       q_last;
   logic                       d_valid;
   voq_t                       d_voq;
+
+  // Frontier address RAM
+  logic                       install_valid;
+  voq_t                       install_voq;
+  ib_addr_t                   install_addr;
+  logic                       front_write;
+  voq_t                       front_write_voq;
+  ib_addr_t                   front_write_addr;
+  logic                       pick_forward;
+  logic                       front_read;
+  ib_addr_t                   front_data;
+  logic                       q_forward;
+  ib_addr_t                   q_forward_addr;
 
   // Schedulable count increments
   logic                       dequeue_topup;
@@ -174,27 +188,68 @@ module mcq_ingress_order
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      walk_ptr <= '0;
-      q_valid  <= 1'b0;
-      d_valid  <= 1'b0;
+      walk_ptr  <= '0;
+      q_valid   <= 1'b0;
+      q_forward <= 1'b0;
+      d_valid   <= 1'b0;
     end else begin
       if (pick_valid) begin
         walk_ptr <= pick_voq + 1'b1;
       end
-      q_valid <= pick_valid;
-      d_valid <= q_valid && !q_last;
+      q_valid   <= pick_valid;
+      q_forward <= pick_valid && pick_forward;
+      d_valid   <= q_valid && !q_last;
     end
   end
 
   always_ff @(posedge clk) begin
-    q_voq <= pick_voq;
-    d_voq <= q_voq;
+    q_voq          <= pick_voq;
+    q_forward_addr <= install_addr;
+    d_voq          <= q_voq;
   end
+
+  // Frontier addresses. An install is written one cycle after its enqueue,
+  // because a walker step (D) can hold the write port in the enqueue cycle.
+  // The cycle after an enqueue never has a step, since the walker does not
+  // pick while a commit is due. A pick of the VOQ whose install is being
+  // written takes the address from the install register instead of the RAM.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      install_valid <= 1'b0;
+    end else begin
+      install_valid <= enqueue_install;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    install_voq  <= enqueue_voq;
+    install_addr <= enqueue_addr;
+  end
+
+  assign front_write      = install_valid || d_valid;
+  assign front_write_voq  = install_valid ? install_voq : d_voq;
+  assign front_write_addr = install_valid ? install_addr : link_next;
+  assign pick_forward     = install_valid && (pick_voq == install_voq);
+  assign front_read       = pick_valid && !pick_forward;
+
+  mcq_ram_1r1w #(
+      .WIDTH       (IB_ADDR_W),
+      .DEPTH       (NUM_VOQ),
+      .FORCE_MACROS(1'b1)
+  ) u_front_addr (
+      .clk    (clk),
+      .wr_en  (front_write && rst_n),
+      .wr_addr(front_write_voq),
+      .wr_data(front_write_addr),
+      .rd_en  (front_read && rst_n),
+      .rd_addr(pick_voq),
+      .rd_data(front_data)
+  );
 
   // Stage Q: the released count already holds the frontier, so the VOQ has
   // another unreleased cell exactly when its length is larger
   assign walk_read_valid = q_valid;
-  assign walk_read_addr  = front_addr[q_voq];
+  assign walk_read_addr  = q_forward ? q_forward_addr : front_data;
   assign walk_link_used  = d_valid;
   assign walk_link_voq   = d_voq;
   assign q_unreleased    = voq_len[q_voq] - released[q_voq];
@@ -273,10 +328,8 @@ module mcq_ingress_order
   always_ff @(posedge clk) begin
     for (int v = 0; v < NUM_VOQ; v++) begin
       if (enqueue_unicast && enqueue_install && (enqueue_voq == voq_t'(v))) begin
-        front_addr[v]    <= enqueue_addr;
         front_barrier[v] <= enqueue_barrier;
       end else if (d_valid && (d_voq == voq_t'(v))) begin
-        front_addr[v]    <= link_next;
         front_barrier[v] <= link_fields[BARRIER_W-1:0];
       end
     end

@@ -44,7 +44,19 @@ module mcq_ingress_order_chk
 
     // The multicast queue of a class was reclaimed
     input logic   sync_valid,
-    input class_t sync_class
+    input class_t sync_class,
+
+    // Frontier addresses: installs at enqueue, walker steps, walker reads
+    input logic     enqueue_install,
+    input ib_addr_t enqueue_addr,
+    input logic     install_valid,
+    input logic     step_valid,
+    input voq_t     step_voq,
+    input ib_addr_t step_addr,
+    input logic     walk_read_valid,
+    input voq_t     walk_read_voq,
+    input ib_addr_t walk_read_addr,
+    input logic     walk_read_forward
 );
 
   // A ready VOQ is picked within this many cycles: a round of the walker over
@@ -359,5 +371,48 @@ module mcq_ingress_order_chk
   ) |-> order_block[watch_voq[CLASS_W-1:0]][watch_voq[VOQ_W-1:CLASS_W]] ||
       order_single[watch_voq[CLASS_W-1:0]][watch_voq[VOQ_W-1:CLASS_W]])
   else $error("mcq_ingress_order: VOQ %0d shown to multicast with a cell waiting", watch_voq);
+
+  // A delayed install has the frontier RAM's write port to itself
+  install_without_step :
+  assert property (@(posedge clk) disable iff (!rst_n) install_valid |-> !step_valid)
+  else $error("mcq_ingress_order: frontier install and walker step in one cycle");
+
+  // Frontier addresses written at once, as flops would hold them. Every read
+  // of the RAM, or of the install it forwards, must return the same address.
+  ib_addr_t front_model[NUM_VOQ];
+  logic     front_known[NUM_VOQ];
+
+  // An install and a walker step can meet in one cycle, on different VOQs
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int v = 0; v < NUM_VOQ; v++) begin
+        front_known[v] <= 1'b0;
+      end
+    end else begin
+      if (step_valid) begin
+        front_model[step_voq] <= step_addr;
+        front_known[step_voq] <= 1'b1;
+      end
+      if (enqueue_install) begin
+        front_model[enqueue_voq] <= enqueue_addr;
+        front_known[enqueue_voq] <= 1'b1;
+      end
+    end
+  end
+
+  front_read_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_read_valid |-> front_known[walk_read_voq]
+      && walk_read_addr == front_model[walk_read_voq])
+  else
+    $error(
+        "mcq_ingress_order: VOQ %0d frontier read as %0d, written as %0d",
+        walk_read_voq,
+        walk_read_addr,
+        front_model[walk_read_voq]
+    );
+
+  front_read_forwarded :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_read_valid && walk_read_forward);
 
 endmodule
