@@ -272,16 +272,25 @@ minutes on 2 cores (see Known issues).
 We also measured the C++ optimisation level. gcc, run by hand on one 1.8 MB
 file of the 8-port model, compiled it in 12.7 CPU seconds at Verilator's
 `-Os`, 18.9 at `-O1`, 26.7 at `-O2` and 5.0 at `-O0`, so only `-O0` is
-cheaper to build. Unit benches built by `make` with `OPT_FAST=-O0` passed to
-Verilator's makefile (a change not kept) gave the trade. The 4-port CSR bench
-built in 44 CPU seconds instead of 106 but its tests ran 5.6 times longer
-(12.9 against 2.3 CPU seconds for three of them), and the 4-port
-matching-engine bench built in 33 instead of 38 and ran its tests five times
-longer. The 32-port matching-engine bench built in 329 CPU seconds instead of
-540 and ran its first four tests in 275 instead of 55, a net loss. The
-32-port model's tests take more CPU time than its C++, so `-O0`
-would cost more there than it saves, and the small benches gain at most a
-minute or two in all, so every model stays at `-Os`.
+cheaper to build, and its models run about five times slower. It pays where a
+model's tests are short. Five unit models (`UNOPTIMIZED_BUILDS` in the
+Makefile) and every mutant copy (`run.py` passes `MODEL_OPT=-O0`) are now
+compiled at `-O0`, and the rest stay at `-Os`. Measured on the loaded
+machine, build and tests together:
+
+| Model | CPU seconds at `-Os` | CPU seconds at `-O0` |
+| --- | --- | --- |
+| `request_agg_p8` | 600 + 14 | 119 + 96 |
+| `request_agg_p4` | 195 + 2 | 69 + 17 |
+| `ingress/buffer_p4` | 321 + 6 | 96 + 50 |
+| `ingress/buffer_p4_macros` | 271 + 3 | 99 + 24 |
+| `ingress/buffer_p32` | 324 + 13 | 106 + 93 |
+| mutant copy of `csr_p32` | 295 + 8 | 107 + 68 |
+| mutant copy of `mcast_sched_p8` | 172 | 88 + 1 |
+
+The mutant stage took 3,175 CPU seconds with its copies at `-O0`, against
+4,565 at `-Os` in the previous measurement. The 32-port model's tests take
+more CPU time than its C++, so it stays at `-Os`.
 
 ## Measured results
 
@@ -411,11 +420,22 @@ in `dv/top/README.rst`.
   earlier form of `review_three_single_cells` timed its cells against pair
   latencies taken the old way and reported the queue-proportional starter
   4.09 cycles apart where the cells left one matching apart. It now times
-  them against reference cells released to the same outputs.
+  them against reference cells released to the same outputs. The queue
+  runs' zero-load table had the same overlap and now waits for every cell of
+  a round. It gave 39 to 40 cycles (mean 39.45) at N = 32 before that fix,
+  so the queue figures below are unlikely to have moved much, but they have
+  not been measured with it.
 - Of the 32-port queue and throughput figures of `make perf`, only N = 32
   at λ = 0.9 (both starters) has been measured on this release. The other
   queue points and the throughput runs date from before the live holds, the
-  starter and multicast. At N = 4 on the 8-port build the mean queue is 1.5 to 2 times
+  starter and multicast. A rerun on this release was stopped after the
+  32-port model took most of the time to build on the loaded machine. The
+  throughput test used to check 99.5 % only after its 500-slot drain, which
+  a switch a few tenths of a percent below the load would pass over 200,000
+  slots. It now also checks the cells delivered by the window end against
+  99.5 % less the queue bound's share of the offered cells (2.5 % of a
+  2,000-slot CI run at λ = 0.95, 0.025 % of a 200,000-slot run). The CI runs
+  give 99.05 to 99.10 % at the window end. At N = 4 on the 8-port build the mean queue is 1.5 to 2 times
   the OQ model's (both targets met), against 0.9 in the older 32-port
   runs; the cause is not known.
 - 32-port timing: the multicast scheduler has no 32-port figure (its run
@@ -435,38 +455,18 @@ in `dv/top/README.rst`.
   `late_in_free` passes through the multicast scheduler's late fill (about
   1 ns at 8 ports, and it cannot be registered earlier within the engine's
   latency limit).
-- The input buffer holds about 30,800 flops per input at 32 ports. The
-  architecture budgets about 8,000 for the order counts and barriers, and
-  those three arrays alone take 8,448. We counted the flop bits with Yosys
-  (`read_slang` of `mcq_ingress_buffer_syn` at `MCQ_NUM_PORTS=32` with the
-  ASAP7 macros, then `proc` and `opt_clean`, before any optimization). That
-  count is a one-off command, not a make target. The RAM arrays of 4,096
-  bits or less, which the wrappers build from flops, are added from their
-  sizes.
-
-  | Part | Flops | Largest pieces |
-  | --- | --- | --- |
-  | order (`mcq_ingress_order`) | 17,975 | `enqueued`, `claimed`, `released`, `front_barrier` and `stale_mark`, 2,816 each, `front_addr` 2,560, five per-VOQ bits 1,280 |
-  | queues (`mcq_ingress_buffer_queue`) | 8,456 | head and tail RAMs 2,560 and 2,640 (flops under the wrapper limit), `voq_len` 2,816 |
-  | read-out | 1,289 | beat registers 1,038 |
-  | multicast heads and references | 1,130 | fanouts 256, reference table 416 |
-  | write path | 722 | skid beat 576 |
-  | reclaim | 623 | quarantine and cover masks 528 |
-  | flush | 320 | pending counts 104 |
-  | allocator, events, glue | 264 | |
-
-  Nothing was moved into a RAM in this release. Each per-VOQ array is at
-  most 2,816 bits, below the 4,096 bits at which the wrappers use a macro,
-  so moving one array alone saves nothing. The head and tail RAMs could be
-  forced onto `fakeregfile` tiles by a wrapper parameter, which saves about
-  5,200 flops with no change to their ports. `front_addr` is read once per
-  cycle by the release walker and written by an install or a walker step,
-  so it fits a one-read one-write RAM on regfile tiles too (another 2,560),
-  provided a one-entry buffer delays an install that meets a walker step in
-  the same cycle. `enqueued`, `claimed`, `front_barrier`, `released`,
-  `stale_mark` and `voq_len` are read for every VOQ in every cycle
-  (readiness, the order masks, the stale mark and the drain choice) and
-  must stay in flops in this scheme.
+- The input buffer holds 23,895 flops per input at 32 ports (31,367
+  before the head, tail and frontier-address arrays moved onto register-file
+  macros in this release). The architecture budgets about 8,000 for the
+  order counts and barriers. The order state that is read for every VOQ in
+  every cycle (`enqueued`, `claimed`, `released`, `front_barrier`,
+  `stale_mark` and `voq_len`, 2,816 bits each) takes 16,896 of them and must
+  stay in flops in this scheme. The count is a one-off Yosys command
+  (`syn/README.rst`, Input-buffer flops), not a make target.
+  The three new macros per array have about 218 ps of clock-to-output
+  against about 50 ps for a flop, and the walker's pick now drives a macro's
+  address pins. Those paths are timed only by the 32-port run of the input
+  buffer listed above.
 - Formal (`make formal`): every proof is bounded. Matching validity and
   maximality (over the requests no older matching can take, with a free
   multicast scheduler) reach 19 cycles, which checks only the first two
@@ -525,6 +525,20 @@ in `dv/top/README.rst`.
 - The bound checkers are not gated until the first reset has acted, so they
   report failures on the random state of the first two cycles. The top-level
   testbench counts those and fails only on assertions after the reset.
+- The counter check reads every counter 200 cycles after the traffic and
+  reads a counter that differs again after a long wait, so a counter that
+  lags its events would pass. No test of the last CI run needed the second
+  read. The specification does not bound the time from an event to its
+  count.
+- The specification does not say what a change of `LL_CREDITS`,
+  `CLASS_CTRL.LOSSLESS` or a lossless class's `CLASS_ENABLE` bit does to
+  credits already given out while a port is up, and the tests make those
+  changes only with the ports down.
+- Rules of the specification without a test at the pins: an error that
+  arrives in the cycle of its clear, the lowest port logged when two ports
+  report in one cycle, the high half of the counter holding register
+  (counters never pass 2^32 in simulation), `MCAST_WEIGHT` lowered in
+  mid-rotation, and `TX_CREDITS` or `PORT_UP_MIN` changed at run time.
 - The admission audit judges every cell on the counts of its sample cycle,
   but the pins do not show when a matching takes a cell or when its buffer
   is freed. An admission above the threshold is therefore caught only while
