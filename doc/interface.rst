@@ -423,6 +423,13 @@ shows on ``rx_credit_*`` two cycles after its last beat is read out of the
 input buffer, when no other credit of the port is queued. A multicast cell's
 credit comes later, once its buffer is freed (see "Ordering").
 
+``LL_CREDITS``, ``CLASS_CTRL.LOSSLESS`` and the ``CLASS_ENABLE`` bit of a
+lossless class set the credit contract of every port, so software changes
+them only while every port that carries the class is disabled. A change while
+such a port is up is not detected, and the credits already given to its
+sender and the admission of its cells are then undefined until the port has
+been disabled and enabled again.
+
 On the transmit side, the credit count of each class is loaded from
 ``TX_CREDITS`` when ``port_up`` rises, decremented by each cell sent in that
 class, and incremented by each ``tx_credit_valid`` with ``tx_credit_vc`` equal

@@ -530,10 +530,10 @@ in `dv/top/README.rst`.
   lags its events would pass. No test of the last CI run needed the second
   read. The specification does not bound the time from an event to its
   count.
-- The specification does not say what a change of `LL_CREDITS`,
-  `CLASS_CTRL.LOSSLESS` or a lossless class's `CLASS_ENABLE` bit does to
-  credits already given out while a port is up, and the tests make those
-  changes only with the ports down.
+- A change of `LL_CREDITS`, `CLASS_CTRL.LOSSLESS` or a lossless class's
+  `CLASS_ENABLE` bit while a port that carries the class is up is left
+  undefined by the specification (software disables the ports first), and
+  the design does not detect it.
 - Rules of the specification without a test at the pins: an error that
   arrives in the cycle of its clear, the lowest port logged when two ports
   report in one cycle, the high half of the counter holding register
