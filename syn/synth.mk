@@ -65,6 +65,9 @@ SYNTH_ABSTRACT_mcq_mcast_sched := mcq_mcast_sched_grant mcq_mcast_sched_head
 # OpenSTA grows with the square of the number of inputs (syn/sta_unit.tcl).
 # Request aggregation has 44,698 inputs at 32 ports, most of them holds.
 SYNTH_INPUT_GROUP_mcq_request_agg := 2048
+SYNTH_INPUT_GROUP_mcq_match_engine := 2048
+SYNTH_INPUT_GROUP_mcq_mcast_sched := 2048
+SYNTH_INPUT_GROUP_mcq_crossbar := 4096
 
 # Inputs that are constant in the switch top and not timed: the port number
 # of a per-port unit is tied off at its instance

@@ -318,51 +318,28 @@ the period as input and output delay on unit ports. The top is timed unit by
 unit. `syn/README.rst` lists which unit ports are registered on each side and
 the links with logic on both sides, with their figures.
 
-The 32-port figures (`make synth`) are from the last full-size runs. The
-input buffer of this release first missed 2.353 ns by 2,211 ps
-(240,497 cells). Its worst paths ran through the quarantine release pick, a
-loop over the 264 queues that mapped onto a chain of about 130 AND-OR cells
-into `release_voq`. The pick is now a log-depth tree (the round-robin pick
-from queue 0 and an OR encoder), and the buffer meets the period with 8 ps
-to spare (`make synth-mcq_ingress_buffer`, 38 minutes, 1.7 GB). Its worst
-path still ends at `release_voq`, which leaves through the 470 ps output
-delay, so that link to request aggregation has almost no margin. The request-aggregation row is
-read from its timing report, with the boundary report still running. The crossbar row
-is from this release, read from its timing report: the run was stopped in its
-per-port boundary report after about 40 minutes, so `make synth` has no
-summary line for it, and the boundary report now takes one search per bus.
-Its OpenSTA run held 1.2 GB when stopped. The multicast scheduler's
-32-port run first stopped in slang's loop-unroll limit and with the
-wrapper's firm-hold input unconnected. Both are fixed, and the run on the
-changed flow was stopped after 45 minutes, still in the generic ABC pass
-inside Yosys's `synth` (3 GB), the step that also held up the engine's
-starter.
-
-The engine row comes from `make synth-mcq_match_engine` in three parts, because
-no single run finished on the shared machine. The iteration, completion and
-store blocks are from a run stopped while it mapped the starter's draw (it
-had mapped them in 45 minutes at about a tenth of a core). The starter's
-three blocks were then mapped alone with the flow's settings at 32 ports in
-67 s, and the engine around all six netlists with the flow's own script in
-17 minutes, timed by `syn/sta_unit.tcl`. The worst path runs from the live
-mask through the starter's acceptance into the engine. OpenSTA reports 1,712
-slew and 3 capacitance violations (slews up to 861 ps against 320 ps), 1,504
-of them on pins of the starter's acceptance blocks, whose inputs fan out inside the kept blocks where the engine's
-mapping does not see them, so layout must buffer them. Its boundary report
-was still running when the row was written.
+The 32-port figures come from `make synth-<unit>` runs of this release, one
+run a unit, each ending in the summary line that `make synth` collects. The
+OpenSTA search grows with the square of the number of unit inputs that carry
+an input delay, because each delayed input starts a path tag of its own, so
+the crossbar (33,280 delayed inputs) and request aggregation (44,698) are
+searched in groups of inputs from a cleared state (`SYNTH_INPUT_GROUP_<unit>`
+in `syn/synth.mk`). The worst slack and the port slacks are the worst over
+the groups. The crossbar's run took 21 minutes in nine groups and request
+aggregation's 37 minutes.
 
 | Unit | Worst setup slack | Cells | Flops | RAM macros |
 | --- | --- | --- | --- | --- |
-| `mcq_ingress_port` | +1613 ps (this release) | 4,565 | 1,168 | 0 |
-| `mcq_admission` | +886 ps (this release, free record registered) | 3,703 | 382 | 0 |
-| `mcq_ingress_buffer` | +8 ps (this release, 1.7 GB peak) | 242,376 | 31,347 | 76 |
-| `mcq_crossbar` | +1530 ps | 1,807,672 | 34,826 | 0 |
-| `mcq_output_queue` | +967 ps (this release) | 49,127 | 7,238 | 12 |
-| `mcq_egress_sched` | +810 ps (this release) | 7,720 | 1,248 | 0 |
-| `mcq_csr` | +722 ps (this release, 1.4 GB peak) | 138,853 | 27,121 | 18 |
-| `mcq_match_engine` | +154 ps (this release, assembled run, see below; 1.6 GB peak in Yosys) | 865,234 | 82,355 | 0 |
-| `mcq_mcast_sched` | no figure (run unfinished, see above) | | | |
-| `mcq_request_agg` | +442 ps (this release, rows timed as a Liberty model) | 1,028,145 | 57,475 | 0 |
+| `mcq_ingress_port` | +1613 ps | 4,565 | 1,168 | 0 |
+| `mcq_admission` | +828 ps | 3,583 | 382 | 0 |
+| `mcq_ingress_buffer` | IB_ROW |
+| `mcq_request_agg` | +442 ps (rows timed as a Liberty model) | 1,028,145 | 57,475 | 0 |
+| `mcq_match_engine` | ENGINE_ROW |
+| `mcq_mcast_sched` | MCAST_ROW |
+| `mcq_crossbar` | +1530 ps (multiplexers timed as a Liberty model) | 1,807,672 | 34,826 | 0 |
+| `mcq_output_queue` | +967 ps | 49,127 | 7,238 | 12 |
+| `mcq_egress_sched` | +809 ps | 7,729 | 1,248 | 0 |
+| `mcq_csr` | +754 ps (1.5 GB peak) | 164,199 | 29,754 | 18 |
 
 The same flow on this release at 8 ports (`make synth SYNTH_PORTS=8`), which
 is not a substitute for the 32-port figures. The crossbar's figure is timed
