@@ -254,20 +254,17 @@ That is about 40 µs a cycle for one input, so the 32 inputs of the 32-port
 model should save about 1.3 ms of its 9.5 ms a cycle, or some 15 CPU minutes
 of its 115. This is an estimate from the bench.
 
-The last run of a clean clone took 2,417 s of wall time on 8 cores for lint,
-elab and test, with synthesis runs beside it, and every test passed except
-the listed `review_mcast_alternate`. Its 32-port tests took 77 CPU minutes
-against 115 before, with the new checker and the other changes of this
-release together, and the 32-port C++ 53 CPU minutes. The register-block
-test benches, lint and the mutant stage were then run again in the same
-clone on the final tree, after a change to the counter block's address
-decode and to the mutant runner, and the input buffer's unit benches and
-8-port quarantine tests were run again after a change to its quarantine
-release pick. The mutant stage killed 40 rows and waived
-2 in 1,002 s of wall time and 4,565 CPU seconds. `.ci/times.py` schedules
-lint, elab and test at about 30 minutes on 8 quiet cores and 120 minutes on
-2, from 238.5 CPU minutes, and with the mutants CI comes to about 158
-minutes on 2 cores (see Known issues).
+The last run of `.ci/run` on a clean clone of this release took 3,664 s of
+wall time on 8 cores, with synthesis runs beside it: 3,145 s for lint, elab
+and test (181 tests passed and the listed `review_mcast_alternate` failed)
+and the rest for the mutant stage (40 killed, 2 waived). `.ci/times.py` now
+schedules the mutant stage too, from the record that `run.py` writes. From
+263.1 CPU minutes for lint, elab and test and 42.6 for the mutants, it gives
+about 45 minutes on 8 quiet cores and about 160 minutes on 2 (133 for lint,
+elab and test, 28 for the mutants, counting every equivalence proof as
+serial). The 32-port model took 73 CPU minutes of Verilator and C++ and 98 of
+tests, against 53 and 77 in the run before, which had fewer tests and ran on
+a less loaded machine. The rise has not been traced.
 
 We also measured the C++ optimisation level. gcc, run by hand on one 1.8 MB
 file of the 8-port model, compiled it in 12.7 CPU seconds at Verilator's
@@ -332,10 +329,10 @@ aggregation's 37 minutes.
 | --- | --- | --- | --- | --- |
 | `mcq_ingress_port` | +1613 ps | 4,565 | 1,168 | 0 |
 | `mcq_admission` | +828 ps | 3,583 | 382 | 0 |
-| `mcq_ingress_buffer` | IB_ROW |
+| `mcq_ingress_buffer` | +395 ps | 212,315 | 23,846 | 83 |
 | `mcq_request_agg` | +442 ps (rows timed as a Liberty model) | 1,028,145 | 57,475 | 0 |
-| `mcq_match_engine` | ENGINE_ROW |
-| `mcq_mcast_sched` | MCAST_ROW |
+| `mcq_match_engine` | +139 ps (one run of 53 minutes, no slew violation) | 904,866 | 82,355 | 0 |
+| `mcq_mcast_sched` | +355 ps (heads and grants timed as Liberty models, 4 slew violations of 359 ps against 320) | 572,328 | 49,230 | 0 |
 | `mcq_crossbar` | +1530 ps (multiplexers timed as a Liberty model) | 1,807,672 | 34,826 | 0 |
 | `mcq_output_queue` | +967 ps | 49,127 | 7,238 | 12 |
 | `mcq_egress_sched` | +809 ps | 7,729 | 1,248 | 0 |
@@ -415,23 +412,31 @@ in `dv/top/README.rst`.
   give 99.05 to 99.10 % at the window end. At N = 4 on the 8-port build the mean queue is 1.5 to 2 times
   the OQ model's (both targets met), against 0.9 in the older 32-port
   runs; the cause is not known.
-- 32-port timing: the multicast scheduler has no 32-port figure (its run
-  was stopped after 45 minutes in Yosys's generic ABC pass). The input buffer meets 2.353 ns with only 8 ps to spare
-  (about 31,000 flops per input, see below), its worst path ending at
-  `release_voq`. The match engine meets 2.353 ns at
-  32 ports (+154 ps) in a run assembled from three parts, and
-  `make synth-mcq_match_engine` has not finished in one run. Request
-  aggregation meets 2.353 ns at 32 ports (+442 ps) but takes about 1,000
-  cells per input-output pair (1,028,145 in all, a row 32,041). A pair synthesized alone
-  shows where they go: about 450 cells for the eight class counts, their
-  snapshot registers and selection, about 210 for the class ranking, about
-  335 for counting the matched holds of each class over eight slots, and
-  about 170 for the clear test. Every class needs its own hold count for the
-  request rule to stay exact, so the unit stays large. One link between
-  units still has logic on both sides (`syn/README.rst`): the engine's
-  `late_in_free` passes through the multicast scheduler's late fill (about
-  1 ns at 8 ports, and it cannot be registered earlier within the engine's
-  latency limit).
+- 32-port timing: every unit meets 2.353 ns at 32 ports in one run of
+  `make synth-<unit>`. The multicast scheduler first missed it by 52 ps
+  (443,211 cells), on the unbuffered net from each head's offer level to the
+  grants of all 32 outputs. Its blocks are now mapped with buffered inputs
+  and buffer trees, as the engine's are, which meets the period by 355 ps
+  but costs 129,000 cells (29 %) of buffers. Duplicating the offer-level
+  registers in the RTL would likely do it with far fewer cells and has not
+  been tried. The match engine meets 2.353 ns by 139 ps
+  with every block mapped without Yosys's generic ABC pass and a buffer on
+  each input pin of its kept blocks, which removed the 1,712 slew
+  violations of the earlier assembled run. Request aggregation meets
+  2.353 ns at 32 ports (+442 ps) but takes about 1,000 cells per
+  input-output pair (1,028,145 in all, a row 32,041). A pair synthesized
+  alone shows where they go: about 450 cells for the eight class counts,
+  their snapshot registers and selection, about 210 for the class ranking,
+  about 335 for counting the matched holds of each class over eight slots,
+  and about 170 for the clear test. Every class needs its own hold count for
+  the request rule to stay exact, so the unit stays large. The kept blocks
+  of request aggregation, the crossbar and the multicast scheduler are timed
+  as Liberty models, which hide the slew inside them, and a crossbar
+  read-out bit drives 32 multiplexer models through an unbuffered net with a
+  214 ps slew that the models' fixed setup times do not see. One link
+  between units still has logic on both sides (`syn/README.rst`): the
+  engine's `late_in_free` passes through the multicast scheduler's late
+  fill, now through one masked OR in each output's grant.
 - The input buffer holds 23,895 flops per input at 32 ports (31,367
   before the head, tail and frontier-address arrays moved onto register-file
   macros in this release). The architecture budgets about 8,000 for the
@@ -440,10 +445,11 @@ in `dv/top/README.rst`.
   `stale_mark` and `voq_len`, 2,816 bits each) takes 16,896 of them and must
   stay in flops in this scheme. The count is a one-off Yosys command
   (`syn/README.rst`, Input-buffer flops), not a make target.
-  The three new macros per array have about 218 ps of clock-to-output
-  against about 50 ps for a flop, and the walker's pick now drives a macro's
-  address pins. Those paths are timed only by the 32-port run of the input
-  buffer listed above.
+  The new macros have about 218 ps of clock-to-output against about 50 ps
+  for a flop, and the walker's pick now drives a macro's address pins. The
+  32-port run above times those paths, and the buffer meets 2.353 ns with
+  395 ps to spare (8 ps before, when the quarantine release pick was the
+  worst path; the pick is now registered).
 - Formal (`make formal`): every proof is bounded. Matching validity and
   maximality (over the requests no older matching can take, with a free
   multicast scheduler) reach 19 cycles, which checks only the first two
@@ -484,19 +490,20 @@ in `dv/top/README.rst`.
   m054 to m061. The multicast scheduler's rows m044 to m053 are killed by
   `mcast_sched_random_p4` and `mcast_sched_share_w3_p8`. Every unit's share
   is now in CI.
-- CI time: the last run of a clean clone (Build and test) scheduled lint,
-  elab and test at about 30 minutes on 8 quiet cores against the aim of 15
-  and 120 minutes on 2, and its mutant stage took 4,565 CPU seconds, about
-  38 minutes on 2 cores, so CI on 2 cores comes to about 158 minutes
-  against the limit of two hours. This is the third attempt to bring it
-  down (split C++ and shared models, cheaper scheduler checkers, a cheaper
-  ingress order checker). The 32-port model still costs most of it: 53 CPU
-  minutes of C++ and 77 CPU minutes of tests. The mutant stage grew with the
-  multicast-scheduler and ingress shares. A 16-port profile puts about two
+- CI time: the last run of a clean clone schedules at about 45 minutes on
+  8 quiet cores against the aim of 15 for lint, elab and test, and at about
+  160 minutes on 2 cores against the limit of two hours (`.ci/times.py`,
+  figures above). This is the fourth attempt to bring it down (split C++ and
+  shared models, cheaper scheduler checkers, a cheaper ingress order
+  checker, and `-O0` for the mutant copies and five unit models, which took
+  the mutant stage from 76 to 43 CPU minutes). The 32-port model still costs
+  most of it, 171 CPU minutes of its 306. A 16-port profile puts about two
   thirds of the simulation in the design itself, so the checkers alone
   cannot close the gap, and the 32-port profile is still to be taken.
   Compiling the generated C++ at `-O1` or `-O2` takes longer than at `-Os`,
   and `-O0` runs the tests about five times slower.
+- `mutants` run under `run.py` starts each copy's make under `timeout` in a
+  process group of its own, so stopping `run.py` leaves those makes running.
 - `make elab` reads the design at 16 and 4 ports. The 32-port run
   (`make elab-p32`) is not part of CI.
 - The bound checkers are not gated until the first reset has acted, so they
