@@ -81,4 +81,16 @@ package mcq_ingress_buffer_pkg;
     return index;
   endfunction
 
+  // Queue number of a one-hot grant over all queues
+  function automatic queue_t queue_of_grant(logic [NUM_QUEUES-1:0] one_hot);
+    queue_t index;
+    index = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (one_hot[q]) begin
+        index = index | queue_t'(q);
+      end
+    end
+    return index;
+  endfunction
+
 endpackage

@@ -163,12 +163,7 @@ module mcq_ingress_reclaim
       .grant(next_first)
   );
 
-  always_comb begin
-    next_pick = '0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      next_pick = next_pick | (next_first[q] ? queue_t'(q) : '0);
-    end
-  end
+  assign next_pick = queue_of_grant(next_first);
 
   assign release_valid = (state == WALK_RELEASE) && release_any;
   assign release_queue = release_pick;
