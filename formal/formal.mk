@@ -1,46 +1,58 @@
 # Formal proofs with SymbiYosys at four ports. Each entry is <folder>_<task>
 # of formal/<folder>/<folder>.sby. A proof passes only when sby reports PASS
-# within FORMAL_TIMEOUT seconds; a failure, an error, an undecided proof or a
+# within its time limit, so a failure, an error, an undecided proof or a
 # time-out fails the target. The cover tasks show that the assumptions leave
 # the checked events reachable.
-FORMAL_PROOFS := match_free_bmc match_free_cover voq_bmc voq_cover order_bmc order_cover \
-  mcast_narrow_bmc mcast_narrow_cover match_mcast_bmc match_mcast_cover datapath_bmc datapath_cover \
-  datapath_oq_bmc datapath_oq_cover datapath_xbar_kind
-FORMAL_TIMEOUT ?= 900
+
+# The longest proofs come first, so that make -j starts them at once
+FORMAL_PROOFS := match_free_bmc datapath_bmc mcast_narrow_bmc datapath_oq_bmc \
+  datapath_oq_cover_late match_mcast_bmc datapath_oq_cover_early match_free_cover \
+  match_mcast_cover voq_bmc datapath_cover voq_cover order_bmc match_stage_kind \
+  match_stage_cover mcast_narrow_cover datapath_xbar_kind order_cover
+
+# Every proof gets the same limit, so that the whole stage fits in about ten
+# minutes when the proofs run side by side (make -j formal).
+FORMAL_TIMEOUT ?= 540
+
+# Proofs run in parallel, in the caller's job slots when make was started with -j
+FORMAL_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 
 formal_folder = $(firstword $(subst _, ,$(1)))
 formal_task = $(patsubst $(call formal_folder,$(1))_%,%,$(1))
 
+# formal-run-<entry> always records a result, and formal-<entry> fails on it
 define formal_rule
-.PHONY: formal-$(1)
-formal-$(1):
+.PHONY: formal-run-$(1) formal-$(1)
+formal-run-$(1):
 	@mkdir -p $(BUILD)/formal
 	@rm -f $(BUILD)/formal/$(1).result
-	@echo "FORMAL $(1)"
 	@start=$$$$(date +%s); rc=0; \
 	( cd formal/$(call formal_folder,$(1)) && TMPDIR=/tmp TERM=xterm \
 	  timeout --kill-after=10 $(FORMAL_TIMEOUT) sby -f -d $(CURDIR)/$(BUILD)/formal/$(1) \
 	  $(call formal_folder,$(1)).sby $(call formal_task,$(1)) ) > $(BUILD)/formal/$(1).log 2>&1 || rc=$$$$?; \
 	elapsed=$$$$(( $$$$(date +%s) - start )); \
+	cpu=$$$$(sed -n 's/.*Elapsed process time.*(\([0-9]*\)).*/\1/p' $(BUILD)/formal/$(1).log | tail -1); \
 	if [ $$$$rc -eq 0 ] && grep -q "DONE (PASS" $(BUILD)/formal/$(1).log; then \
-	  echo "PASS $(1) $$$${elapsed}s" | tee $(BUILD)/formal/$(1).result; \
+	  echo "PASS $(1) $$$${elapsed}s wall, $$$${cpu:-?}s process" > $(BUILD)/formal/$(1).result; \
 	else \
 	  grep -E "summary|Assert failed|ERROR" $(BUILD)/formal/$(1).log | tail -8 || true; \
-	  echo "FAIL $(1) rc $$$$rc after $$$${elapsed}s, log in $(BUILD)/formal/$(1).log" | \
-	    tee $(BUILD)/formal/$(1).result; \
-	  exit 1; \
-	fi
+	  echo "FAIL $(1) rc $$$$rc after $$$${elapsed}s, log in $(BUILD)/formal/$(1).log" \
+	    > $(BUILD)/formal/$(1).result; \
+	fi; \
+	cat $(BUILD)/formal/$(1).result
+
+formal-$(1): formal-run-$(1)
+	@grep -q "^PASS" $(BUILD)/formal/$(1).result
 endef
 $(foreach proof,$(FORMAL_PROOFS),$(eval $(call formal_rule,$(proof))))
 
 .PHONY: formal
 formal:
+	@$(MAKE) --no-print-directory $(FORMAL_JOBS) $(addprefix formal-run-,$(FORMAL_PROOFS))
 	@status=0; \
-	for proof in $(FORMAL_PROOFS); do \
-	  $(MAKE) --no-print-directory formal-$$proof || status=1; \
-	done; \
 	echo "Formal results:"; \
 	for proof in $(FORMAL_PROOFS); do \
 	  cat $(BUILD)/formal/$$proof.result 2>/dev/null || echo "FAIL $$proof: no result"; \
+	  grep -qs "^PASS" $(BUILD)/formal/$$proof.result || status=1; \
 	done; \
 	exit $$status

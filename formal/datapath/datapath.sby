@@ -4,6 +4,8 @@ cover buffer
 kind buffer
 oq_bmc oq
 oq_cover oq
+oq_cover_early oq oqc
+oq_cover_late oq oqc
 xbar_kind oq
 
 [options]
@@ -17,6 +19,9 @@ oq_bmc: mode bmc
 oq_bmc: depth 25
 oq_cover: mode cover
 oq_cover: depth 26
+oqc: mode cover
+oq_cover_early: depth 25
+oq_cover_late: depth 26
 xbar_kind: mode prove
 xbar_kind: depth 12
 
@@ -26,6 +31,7 @@ cover: smtbmc yices
 kind: smtbmc yices
 oq_bmc: abc bmc3
 oq_cover: smtbmc yices
+oqc: smtbmc yices
 xbar_kind: smtbmc yices
 
 [script]
@@ -36,6 +42,8 @@ buffer: prep -top mcq_datapath_formal
 oq_bmc: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_OQ_CELLS=8 -D MCQ_DATA_W=128 -D MCQ_FORMAL_QUEUE_ONLY -f datapath_oq.f --top mcq_datapath_oq_formal
 oq_cover: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_OQ_CELLS=8 -D MCQ_DATA_W=128 -f datapath_oq.f --top mcq_datapath_oq_formal
 xbar_kind: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_OQ_CELLS=8 -D MCQ_DATA_W=128 -D MCQ_FORMAL_CROSSBAR_ONLY -D MCQ_FORMAL_INDUCTION -f datapath_oq.f --top mcq_datapath_oq_formal
+oq_cover_early: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_OQ_CELLS=8 -D MCQ_DATA_W=128 -D MCQ_FORMAL_COVER_EARLY -f datapath_oq.f --top mcq_datapath_oq_formal
+oq_cover_late: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_OQ_CELLS=8 -D MCQ_DATA_W=128 -D MCQ_FORMAL_COVER_LATE -f datapath_oq.f --top mcq_datapath_oq_formal
 oq: prep -top mcq_datapath_oq_formal
 
 [files]

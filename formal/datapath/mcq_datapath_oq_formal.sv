@@ -553,23 +553,29 @@ module mcq_datapath_oq_formal
     end
   end
 
-  cover_free_list_used :
-  cover property (@(posedge clk) rst_n && starting.to_out && started_cells == tally_t'(OQ_CELLS));
-
+  // The covers come in two groups, so that the deepest runs beside the
+  // others in its own task
+`ifndef MCQ_FORMAL_COVER_LATE
   cover_first_left :
   cover property (@(posedge clk) rst_n && leaving[1]);
-
-  cover_both_read_out :
-  cover property (@(posedge clk) rst_n && left[1] && read[2] &&
-                  since_read[2] == age_t'(OQ_READ_LAT + BEATS - 2));
-
-  cover_other_between :
-  cover property (@(posedge clk) rst_n && left[1] && leaving[2] && between_other);
 
   cover_poison_ahead :
   cover property (@(posedge clk) rst_n && leaving[2] && poison_seen);
 
   cover_planes_crossed :
   cover property (@(posedge clk) rst_n && leaving[2] && issued_plane[1] != issued_plane[2]);
+
+  cover_free_list_used :
+  cover property (@(posedge clk) rst_n && starting.to_out && started_cells == tally_t'(OQ_CELLS));
+
+  cover_both_read_out :
+  cover property (@(posedge clk) rst_n && left[1] && read[2] &&
+                  since_read[2] == age_t'(OQ_READ_LAT + BEATS - 2));
+`endif
+
+`ifndef MCQ_FORMAL_COVER_EARLY
+  cover_other_between :
+  cover property (@(posedge clk) rst_n && left[1] && leaving[2] && between_other);
+`endif
 
 endmodule

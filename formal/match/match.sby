@@ -11,6 +11,8 @@ free_abc free abc plain
 free_kind free kind induction
 free_inv_bmc free bmc induction
 mcast_abc mcast abc
+stage_kind stage kind_stage
+stage_cover stage cover_stage
 
 [options]
 pdr: mode prove
@@ -26,23 +28,33 @@ abc: depth 19
 cover: mode cover
 cover: depth 19
 
+kind_stage: mode prove
+kind_stage: depth 2
+cover_stage: mode cover
+cover_stage: depth 18
+
 [engines]
 pdr: abc pdr
 kind: smtbmc yices
 bmc: smtbmc yices
 cover: smtbmc yices
 abc: abc bmc3
+kind_stage: smtbmc bitwuzla
+cover_stage: smtbmc yices
 
 [script]
 tied: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_FORMAL_NO_MCAST -f match.f --top mcq_match_formal
 plain: read_slang -D MCQ_NUM_PORTS=4 -f match.f --top mcq_match_formal
 induction: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_FORMAL_INDUCTION -f match.f --top mcq_match_formal
 mcast: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_IB_CELLS=16 -D MCQ_FORMAL_REAL_MCAST -f match_mcast.f --top mcq_match_formal -G HEAD_INPUTS=2 -G HEAD_CLASSES=1
-prep -top mcq_match_formal
+stage: read_slang -D MCQ_NUM_PORTS=4 -f match_stage.f --top mcq_match_stage_formal
+~stage: prep -top mcq_match_formal
+stage: prep -top mcq_match_stage_formal
 
 [files]
 match.f
 match_mcast.f
+match_stage.f
 ../../rtl/pkg/mcq_pkg.sv
 ../../rtl/if/mcq_cfg_if.sv
 ../../rtl/if/mcq_snapshot_if.sv
@@ -69,3 +81,4 @@ match_mcast.f
 ../common/mcq_mcast_head_rules.sv
 ../../rtl/sched/mcq_mcast_sched_bind.sv
 mcq_match_formal.sv
+mcq_match_stage_formal.sv

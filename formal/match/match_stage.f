@@ -1,0 +1,17 @@
+mcq_pkg.sv
+mcq_cfg_if.sv
+mcq_snapshot_if.sv
+mcq_mcast_if.sv
+mcq_issue_if.sv
+mcq_rr_pick.sv
+mcq_match_arbiter.sv
+mcq_match_iter.sv
+mcq_match_complete.sv
+mcq_match_store.sv
+mcq_match_state.sv
+mcq_match_issue.sv
+mcq_match_starter_draw.sv
+mcq_match_starter_accept.sv
+mcq_match_starter.sv
+mcq_match_engine.sv
+mcq_match_stage_formal.sv
