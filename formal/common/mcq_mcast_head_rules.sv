@@ -21,25 +21,46 @@ module mcq_mcast_head_rules
     input port_mask_t                                   port_up
 );
 
+  // A port that falls stays down through its disable sequence, which lasts
+  // longer than any matching in flight
+  localparam int unsigned DOWN_W = $clog2(FLUSH_DRAIN_CYCLES + 1);
+
+  port_mask_t                             up_since_reset;
+  logic       [NUM_PORTS-1:0][DOWN_W-1:0] down_for;
+  logic                                   rise_allowed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      up_since_reset <= '0;
+      down_for       <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (port_up[p]) begin
+          up_since_reset[p] <= 1'b1;
+          down_for[p]       <= '0;
+        end else if (32'(down_for[p]) < FLUSH_DRAIN_CYCLES) begin
+          down_for[p] <= down_for[p] + 1'b1;
+        end
+      end
+    end
+  end
+
   // Head cells as the input buffer presents them: a head keeps its address
   // and fanout until it is moved on, and its valid drops in the cycle after
   // the move. A head is withdrawn without a move only when the buffer clears
-  // an input that is down, which we allow once port_up has been low for two
-  // cycles, so the scheduler's registered port state has seen it.
+  // an input that is down, which comes after the disable's drain of the
+  // matchings in flight. By then the scheduler has moved on every head that
+  // those matchings spent, so we allow a withdrawal only after the drain.
   class_mask_t [NUM_PORTS-1:0]                  last_valid;
   ib_addr_t    [NUM_PORTS-1:0][NUM_CLASSES-1:0] last_addr;
   port_mask_t  [NUM_PORTS-1:0][NUM_CLASSES-1:0] last_fanout;
   class_mask_t [NUM_PORTS-1:0]                  last_advance;
-  port_mask_t                                   last_up;
-  port_mask_t                                   last_up_2;
   logic                                         heads_kept;
 
   always_ff @(posedge clk) begin
     last_valid  <= head_valid;
     last_addr   <= head_addr;
     last_fanout <= head_fanout;
-    last_up     <= port_up;
-    last_up_2   <= last_up;
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
         last_advance[i][c] <= rst_n && advance_valid[i] && advance_class[i] == class_t'(c);
@@ -55,7 +76,7 @@ module mcq_mcast_head_rules
           heads_kept = 1'b0;
         end
         if (last_valid[i][c] && !head_valid[i][c] && !last_advance[i][c] &&
-            (port_up[i] || last_up[i] || last_up_2[i])) begin
+            (port_up[i] || 32'(down_for[i]) < FLUSH_DRAIN_CYCLES)) begin
           heads_kept = 1'b0;
         end
         if (last_valid[i][c] && head_valid[i][c] &&
@@ -123,30 +144,6 @@ module mcq_mcast_head_rules
   // The buffer is reset with the scheduler and shows no head in reset
   assume_no_head_in_reset :
   assume property (@(posedge clk) rst_n || head_valid == '0);
-
-  // A port that falls stays down through its disable sequence, which lasts
-  // longer than any matching in flight
-  localparam int unsigned DOWN_W = $clog2(FLUSH_DRAIN_CYCLES + 1);
-
-  port_mask_t                             up_since_reset;
-  logic       [NUM_PORTS-1:0][DOWN_W-1:0] down_for;
-  logic                                   rise_allowed;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      up_since_reset <= '0;
-      down_for       <= '0;
-    end else begin
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        if (port_up[p]) begin
-          up_since_reset[p] <= 1'b1;
-          down_for[p]       <= '0;
-        end else if (32'(down_for[p]) < FLUSH_DRAIN_CYCLES) begin
-          down_for[p] <= down_for[p] + 1'b1;
-        end
-      end
-    end
-  end
 
   always_comb begin
     rise_allowed = 1'b1;
