@@ -20,6 +20,10 @@ $(foreach n,4 8 16 32,$(foreach l,50 80 90,$(eval $(call mcq_perf_test,perf_queu
 # Delivered throughput at load 0.95 over 200,000 slots
 $(foreach p,uniform diagonal hotspot,$(eval $(call mcq_perf_test,perf_tput_$(p),+seed=perf_tput_$(p) +pattern=$(p) +slots=200000 +watchdog=4000000)))
 
+# Delivered throughput at load 0.95 with multicast cells mixed into the diagonal and hot-spot patterns
+$(foreach m,25 50,$(eval $(call mcq_perf_test,perf_tput_diagonal_mc$(m),+seed=perf_tput_diagonal_mc$(m) +pattern=diagonal +mcast=0.$(m) +slots=200000 +watchdog=4000000)))
+$(eval $(call mcq_perf_test,perf_tput_hotspot_mc,+seed=perf_tput_hotspot_mc +pattern=hotspot +mcast=0.25 +slots=200000 +watchdog=4000000))
+
 # The same queue and throughput runs with the queue-proportional starter
 $(foreach l,50 80 90,$(eval $(call mcq_perf_test,perf_queue_n32_l0$(l)_qps,+seed=perf_queue_n32_l0$(l)_qps +ports=32 +load=0.$(l) +slots=50000 +zero_samples=4 +starter=qps)))
 $(foreach p,uniform diagonal hotspot,$(eval $(call mcq_perf_test,perf_tput_$(p)_qps,+seed=perf_tput_$(p)_qps +pattern=$(p) +slots=200000 +watchdog=4000000 +starter=qps)))

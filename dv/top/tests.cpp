@@ -1055,6 +1055,13 @@ void test_class_runtime(Env& env, const TestArgs& args);
 void test_reserve_overcommit(Env& env, const TestArgs& args);
 void test_pacing_burst(Env& env, const TestArgs& args);
 void test_mcast_flap_held(Env& env, const TestArgs& args);
+void test_perf_tput_mixed(Env& env, const TestArgs& args);
+void test_review_mixed_sequence(Env& env, const TestArgs& args);
+void test_review_mixed_qps(Env& env, const TestArgs& args);
+void test_review_mixed_late_claim(Env& env, const TestArgs& args);
+void test_review_mixed_disable(Env& env, const TestArgs& args);
+void test_review_mixed_walker(Env& env, const TestArgs& args);
+void test_review_mixed_head_advance(Env& env, const TestArgs& args);
 
 const TestEntry* find_test(const std::string& test) {
     static const std::vector<TestEntry> table = {
@@ -1107,6 +1114,15 @@ const TestEntry* find_test(const std::string& test) {
         {"reserve_overcommit", true, test_reserve_overcommit},
         {"pacing_burst", true, test_pacing_burst},
         {"mcast_flap_held", true, test_mcast_flap_held},
+        {"perf_tput_diagonal_mc", true, with_starter(test_perf_tput_mixed)},
+        {"perf_tput_hotspot_mc", true, with_starter(test_perf_tput_mixed)},
+        {"review_mixed_sequence", true, test_review_mixed_sequence},
+        {"review_mixed_qps", true, with_starter(test_review_mixed_qps)},
+        {"review_mixed_late_claim", true, test_review_mixed_late_claim},
+        {"review_mixed_disable", true, test_review_mixed_disable},
+        {"review_mixed_quarantine", true, test_quarantine},
+        {"review_mixed_walker", true, test_review_mixed_walker},
+        {"review_mixed_head_advance", true, test_review_mixed_head_advance},
     };
     const TestEntry* best = nullptr;
     size_t best_length = 0;

@@ -7,6 +7,7 @@
 #include "Vmcq_top__Dpi.h"
 #include "env.h"
 #include "flush_model.h"
+#include "mixed_flow.h"
 #include "ram_access.h"
 #include "test_steps.h"
 #include "tests.h"
@@ -561,6 +562,62 @@ void quarantine_mcast(Env& env, int input) {
     env.run(4000);
 }
 
+// M1 {a, b} with unicast cells for a and b right behind it, which wait for
+// M1's claims alone, then M2 {a} and M3 {a, b}, each with unicast cells
+// behind it. M1's link breaks when it leaves the head, so M2 and M3 are
+// reclaimed while the cells behind M1 are released or about to be. Every
+// unicast cell must leave after M1, and the queues must carry bursts of
+// mixed cells within the zero-load limit once the reclaim is over.
+void quarantine_mixed(Env& env, int input) {
+    constexpr int kClass = 1;
+    const int a = (input + 1) % env.ports;
+    const int b = (input + 2) % env.ports;
+    const uint32_t both = (1u << a) | (1u << b);
+    const std::string where = "quarantine of a multicast queue with unicast cells behind its head";
+
+    set_oq_limit(env, kClass, 0);
+    env.run(40);
+    const uint64_t m1 = env.make_mcast(input, both, kClass);
+    std::vector<uint64_t> unicast;
+    for (int k = 0; k < 2; ++k) {
+        unicast.push_back(env.make_cell(input, a, kClass));
+        unicast.push_back(env.make_cell(input, b, kClass));
+    }
+    const uint64_t m2 = env.make_mcast(input, 1u << a, kClass);
+    for (int k = 0; k < 2; ++k) unicast.push_back(env.make_cell(input, a, kClass));
+    const uint64_t m3 = env.make_mcast(input, both, kClass);
+    unicast.push_back(env.make_cell(input, a, kClass));
+    unicast.push_back(env.make_cell(input, b, kClass));
+    env.run_until([&] { return env.up[input].idle(); }, 8000);
+    env.run(200);
+    break_link(env, input, 0);
+    take_quarantined(env, {m2, m3}, input, kClass, 2, where);
+
+    traffic_around(env, input, input, kClass, 0.3);
+    const std::vector<uint64_t> poison_before{class_count(env, a, kClass, reg::kOqPoisonDrops),
+                                              class_count(env, b, kClass, reg::kOqPoisonDrops)};
+    set_oq_limit(env, kClass, 256);
+    wait_quarantine(env, where);
+
+    env.require(pending_keys(env, [&](const Expected& c) { return c.key == m1; }).empty(),
+                where + ": the head ahead of the broken link was not delivered");
+    take_empty_readouts(env, {a, b}, kClass, poison_before, where);
+    check_link_log(env, input, 0, where);
+    const auto stuck = pending_keys(env, [&](const Expected& c) {
+        return std::find(unicast.begin(), unicast.end(), c.key) != unicast.end();
+    });
+    env.require(stuck.empty(), where + ": unicast cells behind the multicast cells were not released");
+    env.fail_if_errors();
+
+    // Bursts alone through the queues of the class once the background is gone
+    env.drain(40000, 300);
+    burst_trials(env, where + ", bursts after the reclaim", input, kClass,
+                 {{mcast_to(both), unicast_to(a), unicast_to(b)},
+                  {unicast_to(a), mcast_to(1u << a), unicast_to(a)},
+                  {mcast_to(both), mcast_to(1u << b), unicast_to(b), unicast_to(a)}},
+                 24, kZeroLoadLimit);
+}
+
 // The same multicast and unicast cells with the link from the first unicast
 // cell for a to the next one broken instead. The release walker reads that
 // link when the claims of M1 to M3 release the first cell, so VOQ (a, class)
@@ -653,6 +710,8 @@ void test_quarantine(Env& env, const TestArgs& args) {
         quarantine_voq(env, input);
     } else if (which == "mcast") {
         quarantine_mcast(env, input);
+    } else if (which == "mixed") {
+        quarantine_mixed(env, input);
     } else if (which == "walker") {
         quarantine_walker(env, input);
     } else if (which == "owner_tag") {

@@ -1,0 +1,471 @@
+// Mixed unicast and multicast flows: throughput, order and the conditional release
+#include <algorithm>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <sstream>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "env.h"
+#include "flush_model.h"
+#include "mixed_flow.h"
+#include "test_steps.h"
+#include "tests.h"
+
+namespace mcq {
+
+using namespace steps;
+
+void burst_trials(Env& env, const std::string& where, int input, int cls,
+                  const std::vector<std::vector<BurstCell>>& bursts, int trials, uint64_t limit,
+                  uint64_t stall_limit) {
+    std::map<std::pair<uint64_t, int>, bool> waiting;
+    uint64_t worst = 0;
+    std::string worst_where;
+    env.scoreboard.on_delivered = [&](const Expected& cell, uint64_t first) {
+        auto found = waiting.find({cell.key, cell.dest});
+        if (found == waiting.end()) return;
+        waiting.erase(found);
+        const uint64_t latency = first - cell.arrival;
+        if (latency > worst) {
+            worst = latency;
+            std::ostringstream text;
+            text << (cell.mcast ? "multicast" : "unicast") << " copy for output " << cell.dest;
+            worst_where = text.str();
+        }
+        if (latency > limit) {
+            std::ostringstream msg;
+            msg << where << ": " << (cell.mcast ? "multicast" : "unicast") << " copy input " << cell.src << " seq "
+                << (cell.key & 0xffffffffu) << " for output " << cell.dest << " left " << latency
+                << " cycles after its arrival (limit " << limit << ")";
+            env.error(msg.str());
+        }
+    };
+
+    for (int t = 0; t < trials; ++t) {
+        const auto& burst = bursts[static_cast<size_t>(t) % bursts.size()];
+        env.run(static_cast<uint64_t>(env.rng.range(0, 7)));
+        for (const BurstCell& cell : burst) {
+            env.run(static_cast<uint64_t>(cell.delay));
+            if (cell.mcast) {
+                const uint64_t key = env.make_mcast(input, cell.fanout, cls);
+                for (int p = 0; p < env.ports; ++p)
+                    if (((cell.fanout & env.up_mask()) >> p) & 1) waiting[{key, p}] = true;
+            } else {
+                waiting[{env.make_cell(input, cell.output, cls), cell.output}] = true;
+            }
+        }
+        if (!env.run_until([&] { return waiting.empty(); }, stall_limit)) {
+            std::ostringstream msg;
+            msg << where << ": burst " << t << " still has " << waiting.size() << " copies waiting after "
+                << stall_limit << " cycles";
+            env.error(msg.str());
+            break;
+        }
+    }
+    env.scoreboard.on_delivered = nullptr;
+    std::printf("MEASURE %s: %d bursts, longest latency %llu cycles (%s), limit %llu\n", where.c_str(), trials,
+                static_cast<unsigned long long>(worst), worst_where.c_str(), static_cast<unsigned long long>(limit));
+}
+
+namespace {
+
+uint32_t bit(int p) { return 1u << p; }
+
+int ones(uint32_t mask) { return __builtin_popcount(mask); }
+
+// Copies for a set of outputs, generated in a window and delivered by a bound after it
+class OutputMeter {
+public:
+    OutputMeter(Env& env, uint32_t outputs, uint64_t start, uint64_t end, uint64_t count_end)
+        : env_(env), outputs_(outputs), start_(start), end_(end), count_end_(count_end) {
+        env.on_make = [this](const Cell& cell) {
+            if (cell.gen_cycle < start_ || cell.gen_cycle >= end_) return;
+            if (cell.mcast) {
+                offered_ += static_cast<uint64_t>(ones(cell.fanout & outputs_));
+                ++mcast_cells_;
+            } else if ((outputs_ >> cell.dest) & 1) {
+                ++offered_;
+            }
+        };
+        env.scoreboard.on_delivered = [this](const Expected& cell, uint64_t first) {
+            if (!((outputs_ >> cell.dest) & 1) || cell.gen_cycle < start_ || cell.gen_cycle >= end_) return;
+            if (first < count_end_) ++delivered_;
+            if (first < end_) ++delivered_by_end_;
+        };
+    }
+    ~OutputMeter() {
+        env_.on_make = nullptr;
+        env_.scoreboard.on_delivered = nullptr;
+    }
+
+    uint64_t offered() const { return offered_; }
+    uint64_t delivered() const { return delivered_; }
+    uint64_t delivered_by_end() const { return delivered_by_end_; }
+    uint64_t mcast_cells() const { return mcast_cells_; }
+    double ratio() const { return offered_ ? static_cast<double>(delivered_) / offered_ : 0.0; }
+    double ratio_by_end() const { return offered_ ? static_cast<double>(delivered_by_end_) / offered_ : 0.0; }
+
+private:
+    Env& env_;
+    uint32_t outputs_;
+    uint64_t start_;
+    uint64_t end_;
+    uint64_t count_end_;
+    uint64_t offered_ = 0;
+    uint64_t delivered_ = 0;
+    uint64_t delivered_by_end_ = 0;
+    uint64_t mcast_cells_ = 0;
+};
+
+void finish_mixed(Env& env) {
+    finish(env, 400000);
+    report_cells(env);
+    std::printf("INFO %llu multicast cells, %llu of %llu copies delivered\n",
+                static_cast<unsigned long long>(env.scoreboard.mcast_cells),
+                static_cast<unsigned long long>(env.scoreboard.mcast_delivered),
+                static_cast<unsigned long long>(env.scoreboard.mcast_expected));
+}
+
+// Throughput at 32 ports
+
+// One lossless class holding every cell, as in the unicast throughput runs
+void configure_tput(Env& env) {
+    SwitchConfig& config = env.config;
+    config.class_enable = 0x01;
+    config.classes[0].lossless = true;
+    config.classes[0].ll_credits = 1000;
+    for (auto& port : config.ports) port.rate_inc = reg::kRate200;
+    set_links(env, 0.0, 0.0, 0);
+    for (auto& d : env.down) d.credit_delay_max = 8;
+    bring_up(env, ports_except(env, 0));
+}
+
+}  // namespace
+
+// Unicast cells follow the diagonal or hot-spot pattern. A multicast cell
+// names the pattern's main output of its input (the own port on the
+// diagonal, the partner half the ring away on the hot spot), and one other
+// output drawn evenly with the chance that adds `extra` to the load of every
+// output. Every output is the main output of exactly one input, so each
+// output carries load * (1 - mcast) of unicast, load * mcast of main copies
+// and `extra` of other copies, in all load + extra, and every input carries
+// load. At load 0.95 and extra 0.025 every port stays below 0.975.
+void test_perf_tput_mixed(Env& env, const TestArgs& args) {
+    const double load = args.real("load", 0.95);
+    const double mcast = args.real("mcast", 0.25);
+    const double extra = args.real("extra", 0.025);
+    const uint64_t slots = args.number("slots", 2000);
+    const uint64_t warmup = args.number("warmup", 200);
+    const uint64_t drain_slots = args.number("drain_slots", 500);
+    const std::string name = args.text("pattern", "diagonal");
+    if (name != "diagonal" && name != "hotspot") throw TestFailure("+pattern must be diagonal or hotspot, not " + name);
+    const Pattern pattern = name == "diagonal" ? Pattern::diagonal : Pattern::hotspot;
+    const double other_chance = mcast > 0.0 ? extra / (load * mcast) : 0.0;
+    if (mcast <= 0.0 || other_chance > 1.0) throw TestFailure("+extra needs more multicast cells than +mcast gives");
+    if (load + extra >= 1.0) throw TestFailure("load plus extra must stay below one for an admissible pattern");
+
+    configure_tput(env);
+    const std::vector<int> ports = ports_except(env, 0);
+    const uint32_t n = static_cast<uint32_t>(ports.size());
+    const double slot = env.slot(0);
+    const uint64_t start = env.cycle + 16;
+    const uint64_t window_start = start + static_cast<uint64_t>(warmup * slot);
+    const uint64_t window_end = window_start + static_cast<uint64_t>(slots * slot);
+    const uint64_t count_end = window_end + static_cast<uint64_t>(drain_slots * slot);
+    OutputMeter meter(env, static_cast<uint32_t>((1ull << n) - 1), window_start, window_end, count_end);
+
+    TrafficSpec spec;
+    spec.load = load;
+    spec.pattern = pattern;
+    spec.ports = ports;
+    spec.class_weight = {1, 0, 0, 0, 0, 0, 0, 0};
+    spec.mcast_fraction = mcast;
+    spec.start = start;
+    spec.stop = window_end;
+    std::vector<double> slots_of;
+    for (int p : ports) slots_of.push_back(env.slot(p));
+    Env* e = &env;
+    env.traffic.reset(new Traffic(spec, slots_of, env.rng.next(),
+                                  [e, n, pattern, other_chance](int src, int dest, bool is_mcast, uint32_t, int, uint64_t) {
+                                      if (!is_mcast) {
+                                          e->make_cell(src, dest, 0);
+                                          return;
+                                      }
+                                      const uint32_t main = pattern == Pattern::diagonal
+                                                                ? static_cast<uint32_t>(src)
+                                                                : (static_cast<uint32_t>(src) + n / 2) % n;
+                                      uint32_t fanout = 1u << main;
+                                      if (e->rng.chance(other_chance)) {
+                                          uint32_t other = e->rng.below(n - 1);
+                                          if (other >= main) ++other;
+                                          fanout |= 1u << other;
+                                      }
+                                      e->make_mcast(src, fanout, 0);
+                                  }));
+
+    env.run(window_end - env.cycle);
+    env.traffic.reset();
+    env.run(count_end - env.cycle);
+    const double ratio = meter.ratio();
+    const double by_end = meter.ratio_by_end();
+    std::printf("MEASURE %s: %s N %u load %.2f multicast %.2f extra %.3f slots %llu: %llu copies offered (%llu multicast cells), %llu delivered (%.4f%%), delivered by the window end %.4f%%\n",
+                args.test.c_str(), pattern_name(pattern), n, load, mcast, extra, static_cast<unsigned long long>(slots),
+                static_cast<unsigned long long>(meter.offered()), static_cast<unsigned long long>(meter.mcast_cells()),
+                static_cast<unsigned long long>(meter.delivered()), 100.0 * ratio, 100.0 * by_end);
+    env.require(meter.mcast_cells() > 0, "no multicast cell was offered");
+    env.require(ratio >= 0.995, "delivered throughput below 99.5% of offered load");
+
+    // The window-end check of the unicast runs, with the load of an output in copies
+    const double out_load = load + extra;
+    const double queued_share = 5.0 / (2.0 * (1.0 - out_load) * static_cast<double>(slots));
+    env.require(by_end >= 0.995 - queued_share, "throughput counted at the window end below 99.5% less the queue bound");
+    finish_mixed(env);
+}
+
+namespace {
+
+// Directed cases at 8 ports
+
+// One lossless class with room for a long backlog at one input and output
+void mixed_setup(Env& env) {
+    SwitchConfig& config = env.config;
+    config.class_enable = 0x01;
+    config.classes[0].lossless = true;
+    config.classes[0].ll_credits = 512;
+    config.classes[0].tx_credits = 128;
+    config.classes[0].oq_limit = 256;
+    for (auto& port : config.ports) port.rate_inc = reg::kRate200;
+    for (int p = 0; p < env.ports; ++p) {
+        env.down[p].credit_delay_min = 1;
+        env.down[p].credit_delay_max = 8;
+    }
+    bring_up(env, ports_except(env, 0));
+}
+
+using NextCell = std::function<void()>;
+
+// Bernoulli arrivals at `load` per slot of the output for `slots` slots, each
+// the next cell of the flow. The copies for `output` generated in the window
+// must be delivered within `drain_slots` after it, at 99.5 % of those offered.
+void offered_flow(Env& env, const std::string& where, int output, double load, uint64_t slots, uint64_t drain_slots,
+                  const NextCell& next_cell, const NextCell& beside = nullptr) {
+    const double slot = env.slot(output);
+    const uint64_t start = env.cycle + 16;
+    const uint64_t window_end = start + static_cast<uint64_t>(slots * slot);
+    const uint64_t count_end = window_end + static_cast<uint64_t>(drain_slots * slot);
+    double next_slot = static_cast<double>(start);
+    {
+        OutputMeter meter(env, bit(output), start, window_end, count_end);
+        env.on_cycle.push_back([&] {
+            if (env.cycle >= window_end) return;
+            while (next_slot <= static_cast<double>(env.cycle)) {
+                next_slot += slot;
+                if (env.rng.chance(load)) next_cell();
+                if (beside) beside();
+            }
+        });
+        env.run(count_end - env.cycle);
+        env.on_cycle.pop_back();
+        std::printf("MEASURE %s: load %.2f, %llu slots: %llu copies offered to output %d, %.4f%% delivered within %llu slots after the window, %.4f%% by its end\n",
+                    where.c_str(), load, static_cast<unsigned long long>(slots),
+                    static_cast<unsigned long long>(meter.offered()), output, 100.0 * meter.ratio(),
+                    static_cast<unsigned long long>(drain_slots), 100.0 * meter.ratio_by_end());
+        env.require(meter.offered() > 0, where + ": nothing was offered");
+        env.require(meter.ratio() >= 0.995, where + ": delivered below 99.5% of the offered load");
+    }
+    env.drain(100000, 300);
+}
+
+// The input keeps a backlog of the flow, and the output must send at 99.5 %
+// of its line rate
+void saturated_flow(Env& env, const std::string& where, int input, int output, uint64_t cycles,
+                    const NextCell& next_cell, const NextCell& beside = nullptr) {
+    const double slot = env.slot(output);
+    const double line = 1.0 / slot;
+    const uint64_t start = env.cycle + 1500;
+    const uint64_t end = start + cycles;
+    uint64_t sent = 0;
+    double next_slot = static_cast<double>(env.cycle);
+    env.scoreboard.on_delivered = [&](const Expected& cell, uint64_t first) {
+        if (cell.dest == output && first >= start && first < end) ++sent;
+    };
+    env.on_cycle.push_back([&] {
+        if (env.cycle >= end) return;
+        if (env.up[input].backlog() < 4) next_cell();
+        while (beside && next_slot <= static_cast<double>(env.cycle)) {
+            next_slot += slot;
+            beside();
+        }
+    });
+    env.run(end - env.cycle);
+    env.on_cycle.pop_back();
+    env.scoreboard.on_delivered = nullptr;
+    const double rate = static_cast<double>(sent) / static_cast<double>(cycles);
+    std::printf("MEASURE %s: saturated output rate %.5f cells/cycle, %.4f of the line rate %.5f\n", where.c_str(), rate,
+                rate / line, line);
+    env.require(rate >= 0.995 * line, where + ": saturated flow below 99.5% of the line rate");
+    env.drain(100000, 300);
+}
+
+// A flow that repeats one pattern of unicast and multicast cells
+struct Sequence {
+    Env& env;
+    int input;
+    std::vector<BurstCell> cells;
+    size_t next = 0;
+
+    void operator()() {
+        const BurstCell& cell = cells[next++ % cells.size()];
+        if (cell.mcast)
+            env.make_mcast(input, cell.fanout, 0);
+        else
+            env.make_cell(input, cell.output, 0);
+    }
+};
+
+// The three checks of a mixed flow of one input: bursts of the pattern alone,
+// the pattern at load 0.95, and the pattern at saturation
+void flow_checks(Env& env, const TestArgs& args, int input, int output, const std::vector<BurstCell>& pattern,
+                 const NextCell& beside = nullptr) {
+    const std::string name = args.test;
+    burst_trials(env, name + " bursts", input, 0, {pattern}, static_cast<int>(args.number("bursts", 24)),
+                 kZeroLoadLimit);
+    env.fail_if_errors();
+    Sequence flow{env, input, pattern};
+    offered_flow(env, name, output, args.real("load", 0.95), args.number("slots", 2500),
+                 args.number("drain_slots", 100), [&] { flow(); }, beside);
+    flow.next = 0;
+    saturated_flow(env, name, input, output, args.number("saturated", 4000), [&] { flow(); }, beside);
+}
+
+}  // namespace
+
+// U0, M1 {j}, U2 back to back, repeated. U2 waits on M1 alone and must not
+// hide M1 from output j, or both wait for ever.
+void test_review_mixed_sequence(Env& env, const TestArgs& args) {
+    mixed_setup(env);
+    const int input = 0, output = 5;
+    flow_checks(env, args, input, output, {unicast_to(output), mcast_to(bit(output)), unicast_to(output)});
+    finish_mixed(env);
+}
+
+// The alternating flow under the queue-proportional starter, which must not
+// propose a unicast cell ahead of the claim it waits for, while the starter
+// has other queues to draw from at every other input. The background leaves
+// out input 0 and both outputs of the flow, so the flow alone sets their load.
+void test_review_mixed_qps(Env& env, const TestArgs& args) {
+    mixed_setup(env);
+    const int input = 0, output = 5, other = 6;
+    const double background = args.real("background", 0.5);
+    std::vector<int> outputs;
+    for (int p = 0; p < env.ports; ++p)
+        if (p != output && p != other) outputs.push_back(p);
+    auto beside = [&] {
+        for (int p = 1; p < env.ports; ++p)
+            if (env.rng.chance(background))
+                env.make_cell(p, outputs[env.rng.below(static_cast<uint32_t>(outputs.size()))], 0);
+    };
+    flow_checks(env, args, input, output, {unicast_to(output), mcast_to(bit(output) | bit(other))}, beside);
+    finish_mixed(env);
+}
+
+// A claim in a late fill with unicast cells waiting on it in the next two
+// matchings. With MCAST_WEIGHT 0, output j abstains from the early
+// allocation whenever input 1 requests it, so input 0's multicast cells for j
+// are claimed in late fills, in matchings where input 1 took output 6 and
+// left j free, with input 0's unicast cells for j right behind them. Output
+// j carries 0.5 from input 0 and 0.45 from input 1, output 6 carries 0.45
+// from each of inputs 1 and 2, so the pattern is admissible.
+void test_review_mixed_late_claim(Env& env, const TestArgs& args) {
+    env.config.mcast_weight = 0;
+    mixed_setup(env);
+    const int input = 0, rival = 1, third = 2, output = 5, other = 6;
+    const double flow_load = args.real("flow_load", 0.5);
+    const double rival_load = args.real("rival_load", 0.9);
+    Sequence flow{env, input, {mcast_to(bit(output)), unicast_to(output)}};
+
+    auto beside = [&] {
+        if (env.rng.chance(rival_load)) env.make_cell(rival, env.rng.chance(0.5) ? output : other, 0);
+        if (env.rng.chance(rival_load / 2.0)) env.make_cell(third, other, 0);
+    };
+    offered_flow(env, args.test, output, flow_load, args.number("slots", 3000), args.number("drain_slots", 100),
+                 [&] { flow(); }, beside);
+    finish_mixed(env);
+}
+
+// A disable of output j while unicast cells wait on a multicast head. M1
+// {j, k} is at the head of input 0's queue, held by a zero OQ_LIMIT, with
+// unicast cells for j and k right behind it and M2 {j} with more unicast
+// cells for j behind that. Output j is disabled and enabled again, and then
+// bursts of the flow run through j once more.
+void test_review_mixed_disable(Env& env, const TestArgs& args) {
+    mixed_setup(env);
+    const int input = 0, j = 3, k = 4;
+    const std::string where = "review_mixed_disable";
+
+    set_oq_limit(env, 0, 0);
+    env.run(40);
+    env.make_mcast(input, bit(j) | bit(k), 0);
+    for (int n = 0; n < 3; ++n) env.make_cell(input, j, 0);
+    for (int n = 0; n < 2; ++n) env.make_cell(input, k, 0);
+    env.make_mcast(input, bit(j), 0);
+    for (int n = 0; n < 2; ++n) env.make_cell(input, j, 0);
+    if (!env.run_until([&] { return env.up[input].idle(); }, 4000)) throw TestFailure(where + ": cells never left the sender");
+    env.run(200);
+
+    // Every cell for j is still in input 0's queues, so the flush is known
+    // exactly. M2's copy for j is counted when M2 reaches the head.
+    env.config.ports[j].enable = false;
+    env.write(reg::port_base(j) + reg::kPortCtrl, 0);
+    const uint64_t start = env.cycle;
+    while (env.read(reg::port_base(j) + reg::kPortStatus) != 0x4 && env.cycle < start + 8000) env.run(20);
+    env.require(env.read(reg::port_base(j) + reg::kPortStatus) == 0x4, where + ": port j did not report disabled");
+    std::printf("INFO port %d reports disabled %llu cycles after the write\n", j,
+                static_cast<unsigned long long>(env.cycle - start));
+    const auto flushed = predict_flush(env, port_bit(j), 0);
+    std::printf("INFO %zu copies discarded by the disable\n", flushed.size());
+    env.require(flushed.size() == 7, where + ": the disable should discard five unicast cells and two copies");
+    env.enable_ports({j});
+    set_oq_limit(env, 0, 256);
+    if (!env.run_until([&] { return env.scoreboard.pending() == 0; }, 4000))
+        env.error(where + ": cells for k were not delivered after the disable:" + env.scoreboard.pending_summary());
+    env.fail_if_errors();
+
+    burst_trials(env, where + " after the enable", input, 0,
+                 {{mcast_to(bit(j)), unicast_to(j), unicast_to(j)},
+                  {unicast_to(j), mcast_to(bit(j) | bit(k)), unicast_to(j), unicast_to(k)},
+                  {mcast_to(bit(j)), unicast_to(j), mcast_to(bit(j)), unicast_to(j)}},
+                 static_cast<int>(args.number("bursts", 24)), kZeroLoadLimit);
+    finish_mixed(env);
+}
+
+// M {j}, then three unicast cells for j that all wait on M's claim, at gaps
+// swept so that the release of one of them can meet the claim in one cycle
+void test_review_mixed_walker(Env& env, const TestArgs& args) {
+    mixed_setup(env);
+    const int input = 0, output = 5;
+    const int trials = static_cast<int>(args.number("trials", 96));
+    std::vector<std::vector<BurstCell>> bursts;
+    for (int t = 0; t < trials; ++t) {
+        const int lead = t % 24;
+        const int inner = (t / 24) * 3;
+        bursts.push_back({mcast_to(bit(output)), unicast_to(output, lead), unicast_to(output, inner),
+                          unicast_to(output, inner)});
+    }
+    burst_trials(env, args.test, input, 0, bursts, trials, kZeroLoadLimit);
+    finish_mixed(env);
+}
+
+// Runs of multicast cells to one output with a unicast cell between runs
+void test_review_mixed_head_advance(Env& env, const TestArgs& args) {
+    mixed_setup(env);
+    const int input = 0, output = 5, other = 6;
+    flow_checks(env, args, input, output,
+                {mcast_to(bit(output)), mcast_to(bit(output) | bit(other)), mcast_to(bit(output)), unicast_to(output)});
+    finish_mixed(env);
+}
+
+}  // namespace mcq
