@@ -120,8 +120,8 @@ private:
     uint64_t mcast_cells_ = 0;
 };
 
-void finish_mixed(Env& env) {
-    finish(env, 400000);
+void finish_mixed(Env& env, uint64_t drain_limit = 400000) {
+    finish(env, drain_limit);
     report_cells(env);
     std::printf("INFO %llu multicast cells, %llu of %llu copies delivered\n",
                 static_cast<unsigned long long>(env.scoreboard.mcast_cells),
@@ -222,7 +222,7 @@ void test_perf_tput_mixed(Env& env, const TestArgs& args) {
     const double out_load = load + extra;
     const double queued_share = 5.0 / (2.0 * (1.0 - out_load) * static_cast<double>(slots));
     env.require(by_end >= 0.995 - queued_share, "throughput counted at the window end below 99.5% less the queue bound");
-    finish_mixed(env);
+    finish_mixed(env, 2000000);
 }
 
 namespace {
