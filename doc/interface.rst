@@ -990,9 +990,35 @@ low word at +0 and bits [47:32] in [15:0] of the word at +4. A read of a low
 word returns bits [31:0] and copies bits [47:32] into a holding register,
 which a read of any high word returns, so software reads the low word first.
 The holding register reads zero after ``preset_n`` until a low word is read.
-A counter read includes every event counted before the transfer started.
 Writes to counter addresses are ignored without error. No event is lost or
 counted twice, at any rate.
+
+A counter lags its events by a bounded time. An event is included in every
+read of its counter whose APB transfer starts (``psel`` first high) 32 or more
+cycles after the event's cycle at the pins:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counters
+     - Event cycle
+   * - ``RX_CELLS``, ``CONGESTION_DROPS``, ``NODEST_DROPS``, ``CRC_ERRORS``,
+       ``CLASS_ERRORS``, ``PROTOCOL_ERRORS``, ``DISABLED_DROPS``, and
+       ``QUARANTINE_DROPS`` of a cell that arrives for a quarantined queue
+     - the cell's last beat on ``rx_*``
+   * - ``FRAMING_ERRORS``
+     - the beat on ``rx_*`` that causes the error
+   * - ``TX_CELLS``
+     - the cell's first beat on ``tx_*``
+   * - ``TX_CREDIT_ERRORS``
+     - the ignored credit on ``tx_credit_*``
+
+The flush drops of a disable sequence are all included in a read that starts
+after ``PORT_STATUS.DISABLED`` reads one (see "Port disable"). The other
+events, which have no cycle at the pins (``QUARANTINE_DROPS`` of a reclaim
+walk, ``OQ_POISON_DROPS``, ``EGRESS_POISON_DROPS`` and ``ECC_CORRECTED``), are
+included in a read once they have been counted, and no bound is given for
+them.
 
 Counter ``k`` of port ``p`` and class ``c`` is at 0x4000 + 8 × (64 × ``p`` +
 8 × ``c`` + ``k``).

@@ -49,6 +49,9 @@ Env::Env(const std::string& seed_name, int argc, char** argv)
       context_(new VerilatedContext),
       rx_now_(kPorts),
       seq_(kPorts, 0) {
+    last_rx_beat.assign(kPorts, 0);
+    last_tx_sop.assign(kPorts, 0);
+    last_tx_credit.assign(kPorts, 0);
     context_->commandArgs(argc, argv);
     context_->fatalOnError(false);
     context_->randReset(2);
@@ -98,6 +101,8 @@ void Env::drive_inputs() {
         bool credit_valid = false;
         int credit_vc = 0;
         down[p].drive(credit_valid, credit_vc);
+        if (beat.valid) last_rx_beat[p] = last_counted_ = cycle;
+        if (credit_valid) last_tx_credit[p] = last_counted_ = cycle;
         set_bits(t.tx_credit_valid, p, 1, credit_valid);
         set_bits(t.tx_credit_vc, 3 * p, 3, static_cast<uint32_t>(credit_vc));
     }
@@ -149,6 +154,7 @@ void Env::sample_outputs() {
 
         const bool valid = get_bits(t.tx_valid, p, 1);
         if (valid || credit_valid) last_activity_ = cycle;
+        if (valid && get_bits(t.tx_sop, p, 1)) last_tx_sop[p] = last_counted_ = cycle;
         down[p].core_reset = core_reset_;
         down[p].observe(cycle, port_up, valid, get_bits(t.tx_sop, p, 1), get_bits(t.tx_eop, p, 1),
                         static_cast<int>(get_bits(t.tx_vc, 3 * p, 3)), &t.tx_data[kBeatWords * p]);
@@ -391,9 +397,13 @@ void Env::drain(uint64_t limit, uint64_t quiet) {
     }
 }
 
+void Env::wait_counter_bound() {
+    while (cycle < counter_bound()) step();
+}
+
 void Env::settle_counters() {
-    // The specification gives no bound on how long a counted event takes to reach the
-    // counter, so we allow many flush turns of every accumulator.
+    // No bound is given for the counts of memory errors, so their readers
+    // allow many flush turns of every accumulator
     run(4 * 64 * static_cast<uint64_t>(kPorts) + 1000);
 }
 
@@ -430,21 +440,11 @@ std::vector<Env::CounterCheck> Env::expected_counters(bool exact_tx) {
 }
 
 void Env::check_counters(bool exact_tx) {
-    // Read once after a short wait, and read again after a long one only what differed
-    run(200);
-    std::vector<CounterCheck> differ;
+    // Every event seen at the pins is due in a read that starts at the bound
+    wait_counter_bound();
     for (const auto& check : expected_counters(exact_tx)) {
         const uint64_t seen = read_counter(check.addr);
-        if (seen < check.want || seen > check.want + check.slack) differ.push_back(check);
-    }
-    if (differ.empty()) return;
-    settle_counters();
-    for (const auto& check : differ) {
-        const uint64_t seen = read_counter(check.addr);
-        if (seen >= check.want && seen <= check.want + check.slack) {
-            std::printf("INFO %s reached its value only after the long wait\n", check.name.c_str());
-            continue;
-        }
+        if (seen >= check.want && seen <= check.want + check.slack) continue;
         std::ostringstream msg;
         msg << check.name << ": expected " << check.want;
         if (check.slack) msg << " to " << check.want + check.slack;

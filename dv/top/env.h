@@ -85,8 +85,16 @@ public:
     bool senders_idle() const;
     void drain(uint64_t limit, uint64_t quiet = 1500);
 
-    // End-of-test checks
+    // Counters
+    static constexpr uint64_t kCounterDelay = 32;
+    uint64_t counter_bound() const { return last_counted_ + kCounterDelay; }
+    void wait_counter_bound();
     void settle_counters();
+    std::vector<uint64_t> last_rx_beat;
+    std::vector<uint64_t> last_tx_sop;
+    std::vector<uint64_t> last_tx_credit;
+
+    // End-of-test checks
     void check_counters(bool exact_tx = true);
     void check_credits_restored();
     void finish_scoreboard();
@@ -127,6 +135,7 @@ private:
     bool armed_ = false;
     uint64_t early_assertions_ = 0;
     uint64_t last_activity_ = 0;
+    uint64_t last_counted_ = 0;
 };
 
 }  // namespace mcq

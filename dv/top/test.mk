@@ -140,3 +140,12 @@ $(eval $(call mcq_top_test,class_runtime,top8,+seed=class_runtime_8p))
 $(eval $(call mcq_top_test,reserve_overcommit,top8,+seed=reserve_overcommit_8p))
 $(eval $(call mcq_top_test,pacing_burst,top8,+seed=pacing_burst_8p))
 $(eval $(call mcq_top_test,mcast_flap_held,top8,+seed=mcast_flap_held_8p))
+# Counter timing at the pins, the counters' high words, and register rules at run time: PORT_UP_MIN, TX_CREDITS,
+# MCAST_WEIGHT lowered in a rotation, an error log cleared in the cycle of an error, two ports logging at once
+$(eval $(call mcq_top_test,counter_timing,top8,+seed=counter_timing_8p +rounds=3))
+$(eval $(call mcq_top_test,counter_high_word,top8,+seed=counter_high_word_8p))
+$(eval $(call mcq_top_test,port_up_min_runtime,top8,+seed=port_up_min_runtime_8p))
+$(eval $(call mcq_top_test,tx_credits_runtime,top8,+seed=tx_credits_runtime_8p))
+$(eval $(call mcq_top_test,mcast_weight_lowered,top8,+seed=mcast_weight_lowered_8p +from=48 +to=2 +oq_limit=16))
+$(eval $(call mcq_top_test,ecc_log_clear_same_cycle,top8,+seed=ecc_log_clear_same_cycle_8p))
+$(eval $(call mcq_top_test,ecc_log_lowest_port,top8,+seed=ecc_log_lowest_port_8p))

@@ -105,22 +105,15 @@ inline void report_cells(Env& env) {
                 static_cast<unsigned long long>(missing), static_cast<unsigned long long>(env.cycle));
 }
 
-// Compares one counter of every port and class with the model, reading again
-// after a long wait what differed at first
+// Compares one counter of every port and class with the model in one pass
 inline void check_class_counter(Env& env, int k, const char* name) {
-    std::vector<std::pair<uint32_t, std::string>> differ;
-    auto want_of = [&](int p, int c) { return env.model.predicted.per_class[p][c][k]; };
-    for (int p = 0; p < env.ports; ++p)
-        for (int c = 0; c < kNumClasses; ++c)
-            if (env.read_counter(reg::class_counter(p, c, k)) != want_of(p, c)) differ.push_back({0, ""});
-    if (differ.empty()) return;
-    env.settle_counters();
     for (int p = 0; p < env.ports; ++p) {
         for (int c = 0; c < kNumClasses; ++c) {
+            const uint64_t want = env.model.predicted.per_class[p][c][k];
             const uint64_t seen = env.read_counter(reg::class_counter(p, c, k));
-            if (seen == want_of(p, c)) continue;
+            if (seen == want) continue;
             std::ostringstream msg;
-            msg << name << " of port " << p << " class " << c << ": expected " << want_of(p, c) << ", read " << seen;
+            msg << name << " of port " << p << " class " << c << ": expected " << want << ", read " << seen;
             env.error(msg.str());
         }
     }

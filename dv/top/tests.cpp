@@ -362,7 +362,7 @@ void test_framing_credits(Env& env, const TestArgs& args) {
                                   std::to_string(port));
             env.make_cell(port, env.rng.range(0, env.ports - 1), second_class);
             env.drain(20000, 300);
-            env.settle_counters();
+            env.wait_counter_bound();
             const uint64_t framing = env.read_counter(reg::port_counter(port, reg::kFramingErrors)) - framing_before;
             std::ostringstream where;
             where << "port " << port << ", cell with " << c.name << " sent at cycle " << start << " (slot phase "
@@ -1055,6 +1055,13 @@ void test_class_runtime(Env& env, const TestArgs& args);
 void test_reserve_overcommit(Env& env, const TestArgs& args);
 void test_pacing_burst(Env& env, const TestArgs& args);
 void test_mcast_flap_held(Env& env, const TestArgs& args);
+void test_counter_timing(Env& env, const TestArgs& args);
+void test_counter_high_word(Env& env, const TestArgs& args);
+void test_port_up_min_runtime(Env& env, const TestArgs& args);
+void test_tx_credits_runtime(Env& env, const TestArgs& args);
+void test_mcast_weight_lowered(Env& env, const TestArgs& args);
+void test_ecc_log_clear_same_cycle(Env& env, const TestArgs& args);
+void test_ecc_log_lowest_port(Env& env, const TestArgs& args);
 
 const TestEntry* find_test(const std::string& test) {
     static const std::vector<TestEntry> table = {
@@ -1107,6 +1114,13 @@ const TestEntry* find_test(const std::string& test) {
         {"reserve_overcommit", true, test_reserve_overcommit},
         {"pacing_burst", true, test_pacing_burst},
         {"mcast_flap_held", true, test_mcast_flap_held},
+        {"counter_timing", true, test_counter_timing},
+        {"counter_high_word", true, test_counter_high_word},
+        {"port_up_min_runtime", true, test_port_up_min_runtime},
+        {"tx_credits_runtime", true, test_tx_credits_runtime},
+        {"mcast_weight_lowered", true, test_mcast_weight_lowered},
+        {"ecc_log_clear_same_cycle", true, test_ecc_log_clear_same_cycle},
+        {"ecc_log_lowest_port", true, test_ecc_log_lowest_port},
     };
     const TestEntry* best = nullptr;
     size_t best_length = 0;

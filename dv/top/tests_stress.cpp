@@ -646,7 +646,7 @@ void StressRun::check_accounting() {
         }
     }
 
-    // Read everything once, and again after a long wait if anything is out of range
+    // Read everything once
     auto read_all = [&](std::vector<uint64_t>& seen) {
         seen.clear();
         for (const auto& r : ranges) seen.push_back(env_.read_counter(r.addr));
@@ -680,17 +680,9 @@ void StressRun::check_accounting() {
         }
         return ok;
     };
-    auto all_ok = [&](const std::vector<uint64_t>& seen) {
-        for (size_t i = 0; i < ranges.size(); ++i)
-            if (seen[i] < ranges[i].low || seen[i] > ranges[i].high) return false;
-        return class_sums_ok(seen, nullptr);
-    };
 
-    env_.run(200);
+    env_.wait_counter_bound();
     std::vector<uint64_t> seen;
-    read_all(seen);
-    if (all_ok(seen)) return;
-    env_.settle_counters();
     read_all(seen);
     for (size_t i = 0; i < ranges.size(); ++i) {
         if (seen[i] >= ranges[i].low && seen[i] <= ranges[i].high) continue;
