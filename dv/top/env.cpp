@@ -402,8 +402,8 @@ void Env::wait_counter_bound() {
 }
 
 void Env::settle_counters() {
-    // No bound is given for the counts of memory errors, so their readers
-    // allow many flush turns of every accumulator
+    // Memory-error counts and the flush drops of multicast copies behind a
+    // head have no bound, so their readers allow many flush turns
     run(4 * 64 * static_cast<uint64_t>(kPorts) + 1000);
 }
 
