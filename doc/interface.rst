@@ -1013,8 +1013,9 @@ cycles after the event's cycle at the pins:
    * - ``TX_CREDIT_ERRORS``
      - the ignored credit on ``tx_credit_*``
 
-The flush drops of a disable sequence are all included in a read that starts
-after ``PORT_STATUS.DISABLED`` reads one (see "Port disable"). The other
+The flush drops of a disable sequence are included in a read that starts
+after ``PORT_STATUS.DISABLED`` reads one, except the multicast copies counted
+later at the head of their queue (see "Port disable"). The other
 events, which have no cycle at the pins (``QUARANTINE_DROPS`` of a reclaim
 walk, ``OQ_POISON_DROPS``, ``EGRESS_POISON_DROPS`` and ``ECC_CORRECTED``), are
 included in a read once they have been counted, and no bound is given for
