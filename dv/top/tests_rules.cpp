@@ -557,6 +557,7 @@ namespace {
 
 // Output-queue corrected-data log and the lane-0 bit flipped in it
 constexpr uint32_t kOqCorrectedLog = 0x0040 + 8 * 4;
+constexpr uint32_t kIrqEccCorrected = 1u << 4;
 constexpr int kFlipBit = 5;
 
 const RamInstance& oq_bank(int port, int bank) {
@@ -658,7 +659,8 @@ void test_ecc_log_lowest_port(Env& env, const TestArgs& args) {
 // specification gives no latency from a read to the log, nor from the write
 // to the clear, so the pins cannot tell which offset is r. A design that
 // dropped the error of the clear cycle would show the same sequence one cycle
-// later, and this test cannot tell the two apart.
+// later, and this test cannot tell the two apart. A second sweep clears
+// IRQ_STATUS.ECC_CORRECTED instead, with the same limit.
 void test_ecc_log_clear_same_cycle(Env& env, const TestArgs& args) {
     const int span = static_cast<int>(args.number("span", 14));
     configure_single_credit(env);
@@ -666,6 +668,7 @@ void test_ecc_log_clear_same_cycle(Env& env, const TestArgs& args) {
     env.apb.idle_chance = 0;
 
     // One cell without a clear gives the time from the credit to the first beat
+    uint32_t clear_addr = kOqCorrectedLog, clear_value = 1;
     auto attempt = [&](int clear_after, uint64_t& sop, uint64_t& cleared) {
         park_cells(env, {{input, output}});
         flip_banks(output, {0, 1, 2, 3});
@@ -674,7 +677,7 @@ void test_ecc_log_clear_same_cycle(Env& env, const TestArgs& args) {
         cleared = 0;
         if (clear_after >= 0) {
             env.run(static_cast<uint64_t>(clear_after));
-            env.write(kOqCorrectedLog, 1);
+            env.write(clear_addr, clear_value);
             cleared = completed_at(env);
         }
         if (!env.run_until([&] { return env.last_tx_sop[output] >= start; }, 2000))
@@ -737,6 +740,34 @@ void test_ecc_log_clear_same_cycle(Env& env, const TestArgs& args) {
         env.require(offsets_of[2].front() == first + 1 && offsets_of[3].front() == first + 2 && offsets_of[4].front() == first + 3,
                     "beats 1, 2, 3 and the empty log are not logged for consecutive clear offsets");
     }
+
+    // The same sweep with IRQ_STATUS.ECC_CORRECTED cleared instead: the cause
+    // stays set for clears up to the last error and is clear after it
+    clear_addr = reg::kIrqStatus;
+    clear_value = kIrqEccCorrected;
+    std::map<int64_t, bool> cause_after;
+    for (int k = 0; k <= 3 * (span + 6) + 2; ++k) {
+        const int clear_after = static_cast<int>(delay) - span + k / 3;
+        if (clear_after < 0) continue;
+        attempt(clear_after, sop, cleared);
+        const int64_t offset = static_cast<int64_t>(cleared) - static_cast<int64_t>(sop);
+        const bool set = (env.read(reg::kIrqStatus) & kIrqEccCorrected) != 0;
+        std::printf("INFO IRQ_STATUS clear completed %lld cycles from the first beat: ECC_CORRECTED %d\n",
+                    static_cast<long long>(offset), set ? 1 : 0);
+        auto it = cause_after.find(offset);
+        if (it != cause_after.end() && it->second != set)
+            env.error("two IRQ_STATUS clears at offset " + std::to_string(offset) + " left the cause different");
+        cause_after[offset] = set;
+    }
+    bool cleared_before = false, seen_set = false;
+    for (const auto& [offset, set] : cause_after) {
+        if (set && cleared_before)
+            env.error("ECC_CORRECTED set again for a later clear, at offset " + std::to_string(offset));
+        cleared_before |= !set;
+        seen_set |= set;
+    }
+    env.require(seen_set && cleared_before, "the IRQ_STATUS sweep did not reach both outcomes");
+
     env.apb.idle_chance = 0.3;
     finish(env);
 }
