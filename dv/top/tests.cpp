@@ -362,7 +362,7 @@ void test_framing_credits(Env& env, const TestArgs& args) {
                                   std::to_string(port));
             env.make_cell(port, env.rng.range(0, env.ports - 1), second_class);
             env.drain(20000, 300);
-            env.settle_counters();
+            env.wait_counter_bound();
             const uint64_t framing = env.read_counter(reg::port_counter(port, reg::kFramingErrors)) - framing_before;
             std::ostringstream where;
             where << "port " << port << ", cell with " << c.name << " sent at cycle " << start << " (slot phase "
@@ -1062,6 +1062,13 @@ void test_review_mixed_late_claim(Env& env, const TestArgs& args);
 void test_review_mixed_disable(Env& env, const TestArgs& args);
 void test_review_mixed_walker(Env& env, const TestArgs& args);
 void test_review_mixed_head_advance(Env& env, const TestArgs& args);
+void test_counter_timing(Env& env, const TestArgs& args);
+void test_counter_high_word(Env& env, const TestArgs& args);
+void test_port_up_min_runtime(Env& env, const TestArgs& args);
+void test_tx_credits_runtime(Env& env, const TestArgs& args);
+void test_mcast_weight_lowered(Env& env, const TestArgs& args);
+void test_ecc_log_clear_same_cycle(Env& env, const TestArgs& args);
+void test_ecc_log_lowest_port(Env& env, const TestArgs& args);
 
 const TestEntry* find_test(const std::string& test) {
     static const std::vector<TestEntry> table = {
@@ -1123,6 +1130,13 @@ const TestEntry* find_test(const std::string& test) {
         {"review_mixed_quarantine", true, test_quarantine},
         {"review_mixed_walker", true, test_review_mixed_walker},
         {"review_mixed_head_advance", true, test_review_mixed_head_advance},
+        {"counter_timing", true, test_counter_timing},
+        {"counter_high_word", true, test_counter_high_word},
+        {"port_up_min_runtime", true, test_port_up_min_runtime},
+        {"tx_credits_runtime", true, test_tx_credits_runtime},
+        {"mcast_weight_lowered", true, test_mcast_weight_lowered},
+        {"ecc_log_clear_same_cycle", true, test_ecc_log_clear_same_cycle},
+        {"ecc_log_lowest_port", true, test_ecc_log_lowest_port},
     };
     const TestEntry* best = nullptr;
     size_t best_length = 0;
