@@ -435,7 +435,9 @@ On the transmit side, the credit count of each class is loaded from
 class, and incremented by each ``tx_credit_valid`` with ``tx_credit_vc`` equal
 to the class. A class is sent only while its count is above zero. A credit
 that would take the count above ``TX_CREDITS`` is ignored, counted in
-``TX_CREDIT_ERRORS`` and raises interrupt ``TX_CREDIT_ERROR``.
+``TX_CREDIT_ERRORS`` and raises interrupt ``TX_CREDIT_ERROR``. Both the
+count and this limit take the value of ``TX_CREDITS`` at the rise of
+``port_up``, so a write while the port is up takes effect at its next rise.
 
 Transmit scheduling
 -------------------
@@ -939,7 +941,9 @@ Class ``c`` (0 to 7) has its registers at 0x0100 + 0x20 × ``c``.
      - ``OQ_LIMIT``
      - [8:0]
      - 256
-     - output-queue limit of the class in cells
+     - output-queue limit of the class in cells; the class is held back at
+       its inputs from ``OQ_LIMIT`` − 12 cells, so a limit of 12 or less
+       stops the class at this output
    * - 0x14
      - ``TX_CREDITS``
      - [15:0]
