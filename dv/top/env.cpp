@@ -4,6 +4,10 @@
 #include <cstdio>
 #include <sstream>
 
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
 namespace mcq {
 
 namespace {
@@ -68,10 +72,10 @@ Env::Env(const std::string& seed_name, int argc, char** argv)
 }
 
 Env::~Env() {
-    if (early_assertions_)
-        std::printf("INFO %llu cycles with assertion failures before the first reset had acted\n",
-                    static_cast<unsigned long long>(early_assertions_));
     top_->final();
+#if VM_COVERAGE
+    context_->coveragep()->write("coverage.dat");
+#endif
 }
 
 void Env::error(const std::string& text) {
@@ -170,15 +174,7 @@ void Env::step() {
     ++cycle;
     for (auto& hook : on_cycle) hook();
 
-    if (context_->gotError()) {
-        // The state before the first reset is random, so checkers may fire then.
-        // We note those and only fail on assertions once the reset has acted.
-        if (armed_) throw TestFailure("design assertion failed (message above)");
-        ++early_assertions_;
-        context_->gotError(false);
-        context_->gotFinish(false);
-    }
-    armed_ = armed_ || (reset_seen_ && core_reset_);
+    if (context_->gotError()) throw TestFailure("design assertion failed (message above)");
     if (cycle > watchdog) {
         std::ostringstream msg;
         msg << "watchdog expired at cycle " << cycle;

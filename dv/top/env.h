@@ -124,8 +124,6 @@ private:
     bool preset_active_ = true;
     bool reset_seen_ = false;
     uint64_t reset_end_ = 0;
-    bool armed_ = false;
-    uint64_t early_assertions_ = 0;
     uint64_t last_activity_ = 0;
 };
 

@@ -12,22 +12,34 @@ module mcq_fifo_chk #(
     input logic [COUNT_W-1:0] count
 );
 
+  // Checker only, never synthesized, so this flag may start from an initial value
+  logic reset_seen;
+  logic armed;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen;
+
   // Handshake
   push_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> !full)
+  assert property (@(posedge clk) disable iff (!armed) push |-> !full)
   else $error("mcq_fifo: push while full");
 
   pop_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty)
+  assert property (@(posedge clk) disable iff (!armed) pop |-> !empty)
   else $error("mcq_fifo: pop while empty");
 
   // Occupancy
   count_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH)
+  assert property (@(posedge clk) disable iff (!armed) 32'(count) <= DEPTH)
   else $error("mcq_fifo: count %0d above depth", count);
 
   count_tracks :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!armed) $past(
       rst_n
   ) |-> (count == $past(
       count
@@ -39,12 +51,12 @@ module mcq_fifo_chk #(
   else $error("mcq_fifo: count does not follow push and pop");
 
   flags_match_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     (empty == (count == '0)) && (full == (32'(count) == DEPTH)))
   else $error("mcq_fifo: empty or full disagrees with count");
 
   empty_after_reset :
-  assert property (@(posedge clk) !rst_n |=> empty)
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |=> empty)
   else $error("mcq_fifo: not empty after reset");
 
 endmodule

@@ -11,14 +11,26 @@ module mcq_rr_arbiter_chk #(
     input logic [PTR_W-1:0] ptr
 );
 
+  // Checker only, never synthesized, so this flag may start from an initial value
+  logic reset_seen;
+  logic armed;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen;
+
   localparam int unsigned WAIT_W = $clog2(N + 1);
 
   ptr_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(ptr) < N)
+  assert property (@(posedge clk) disable iff (!armed) 32'(ptr) < N)
   else $error("mcq_rr_arbiter: pointer %0d out of range", ptr);
 
   ptr_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !(advance && (grant != '0)) |=> $stable(ptr))
+  assert property (@(posedge clk) disable iff (!armed) !(advance && (grant != '0)) |=> $stable(ptr))
   else $error("mcq_rr_arbiter: pointer moved without an accepted grant");
 
   // Fairness. A requester that stays asserted is passed over at most N-1
@@ -35,7 +47,7 @@ module mcq_rr_arbiter_chk #(
     end
 
     bounded_wait :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(passed_over) < N)
+    assert property (@(posedge clk) disable iff (!armed) 32'(passed_over) < N)
     else $error("mcq_rr_arbiter: requester %0d passed over %0d times", i, passed_over);
   end
 

@@ -10,12 +10,24 @@ module mcq_csr_acc_count_chk #(
     input logic [WIDTH-1:0] count
 );
 
+  // Checker only, never synthesized, so this flag may start from an initial value
+  logic reset_seen;
+  logic armed;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen;
+
   logic [WIDTH:0] next_count;
 
   assign next_count = (flush ? '0 : (WIDTH + 1)'(count)) + (WIDTH + 1)'(increment);
 
   no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) !next_count[WIDTH])
+  assert property (@(posedge clk) disable iff (!armed) !next_count[WIDTH])
   else $error("mcq_csr_acc_count: accumulator overflow, events lost");
 
 endmodule

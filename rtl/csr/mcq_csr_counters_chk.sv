@@ -22,28 +22,40 @@ module mcq_csr_counters_chk
     input logic [WORD_W-1:0] write_index
 );
 
+  // Checker only, never synthesized, so this flag may start from an initial value
+  logic reset_seen;
+  logic armed;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen;
+
   localparam int unsigned GROUPS = NUM_CLASSES + 1;
 
   // The accumulator sizing counts on this spacing of APB flushes
   for (genvar gap = 1; gap <= APB_GAP; gap++) begin : g_gap
     apb_flushes_spaced :
-    assert property (@(posedge clk) disable iff (!rst_n) apb_take |-> !$past(apb_take, gap))
+    assert property (@(posedge clk) disable iff (!armed) apb_take |-> !$past(apb_take, gap))
     else $error("mcq_csr_counters: APB flushes %0d cycles apart", gap);
   end
 
   walk_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       32'(walk_port) < NUM_PORTS && 32'(walk_group) < GROUPS)
   else $error("mcq_csr_counters: walk outside the counter words");
 
   // A word still in the pipeline must be forwarded, never read stale
   newest_copy_from_write_stage :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       add_valid && write_valid && add_index == write_index |-> add_from_sum)
   else $error("mcq_csr_counters: word %0d not forwarded from the write stage", add_index);
 
   second_copy_from_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) add_valid && $past(
+  assert property (@(posedge clk) disable iff (!armed) add_valid && $past(
       write_valid
   ) && $past(
       write_index
@@ -51,7 +63,7 @@ module mcq_csr_counters_chk
   else $error("mcq_csr_counters: word %0d not forwarded from the hold", add_index);
 
   ram_copy_is_current :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       add_valid && add_from_ram |-> !(write_valid && write_index == add_index) &&
       !($past(
       write_valid

@@ -29,6 +29,18 @@ module mcq_admission_chk
     input logic                                    rx_credit_valid
 );
 
+  // Checker only, never synthesized, so this flag may start from an initial value
+  logic reset_seen;
+  logic armed;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen;
+
   localparam int unsigned SUM_W = PENDING_W + 2;
 
   // $past reaches back three cycles, so wait that long after reset
@@ -44,7 +56,7 @@ module mcq_admission_chk
 
   // Verdict three cycles after the first beat, unless aborted before
   verdict_timing :
-  assert property (@(posedge clk) disable iff (!rst_n || settled != 2'd3) verdict_valid == ($past(
+  assert property (@(posedge clk) disable iff (!armed || settled != 2'd3) verdict_valid == ($past(
       sop, 3
   ) && !$past(
       abort, 2
@@ -54,50 +66,50 @@ module mcq_admission_chk
   else $error("mcq_admission %0d: verdict out of step with the first beat", port_id);
 
   verdict_on_live_cell :
-  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> cell_live && !cell_decided)
+  assert property (@(posedge clk) disable iff (!armed) verdict_valid |-> cell_live && !cell_decided)
   else $error("mcq_admission %0d: verdict without an undecided cell", port_id);
 
   // At most one admitted cell is on its way into its queue
   one_uncommitted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       admitted_cell |-> !uncommitted_valid || commit_valid)
   else $error("mcq_admission %0d: two admitted cells not yet committed", port_id);
 
   // Stored cell counts
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
     occupancy_no_underflow :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         (IB_COUNT_W + 1)'(occupancy[c]) + (IB_COUNT_W + 1)'(occupancy_inc[c])
         >= (IB_COUNT_W + 1)'(occupancy_dec[c]))
     else $error("mcq_admission %0d: class %0d occupancy below zero", port_id, c);
 
     occupancy_in_range :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(occupancy[c]) <= IB_CELLS)
+    assert property (@(posedge clk) disable iff (!armed) 32'(occupancy[c]) <= IB_CELLS)
     else $error("mcq_admission %0d: class %0d occupancy %0d", port_id, c, occupancy[c]);
 
     pending_no_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         SUM_W'(pending[c]) + SUM_W'(advertise[c]) + SUM_W'(credit_in[c]) < SUM_W'(1 << PENDING_W))
     else $error("mcq_admission %0d: class %0d pending credits overflow", port_id, c);
 
     credit_from_pending :
-    assert property (@(posedge clk) disable iff (!rst_n) credit_sent[c] |-> pending[c] != '0)
+    assert property (@(posedge clk) disable iff (!armed) credit_sent[c] |-> pending[c] != '0)
     else $error("mcq_admission %0d: class %0d credit sent from nothing", port_id, c);
   end
 
   lossy_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (IB_COUNT_W + 1)'(lossy_stored) + (IB_COUNT_W + 1)'(lossy_inc)
       >= (IB_COUNT_W + 1)'(lossy_dec))
   else $error("mcq_admission %0d: lossy count below zero", port_id);
 
   // Credits only while the port is up
   credit_port_up :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_credit_valid |-> port_up)
+  assert property (@(posedge clk) disable iff (!armed) rx_credit_valid |-> port_up)
   else $error("mcq_admission %0d: credit while port_up is low", port_id);
 
   pending_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n) !port_up |=> pending == '0)
+  assert property (@(posedge clk) disable iff (!armed) !port_up |=> pending == '0)
   else $error("mcq_admission %0d: credits kept across port_up low", port_id);
 
 endmodule

@@ -82,6 +82,18 @@ module mcq_ingress_buffer_chk
     input port_mask_t                    remove_outputs
 );
 
+  // Checker only, never synthesized, so this flag may start from an initial value
+  logic reset_seen;
+  logic armed;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen;
+
   // Reference: every address handed out and not yet returned
   logic [IB_CELLS-1:0] allocated;
 
@@ -103,24 +115,24 @@ module mcq_ingress_buffer_chk
 
   // Issue contract
   issue_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       issue_valid |-> (issue_plane ? phase == ISSUE_PHASE_B : phase == ISSUE_PHASE_A))
   else $error("mcq_ingress_buffer %0d: plane %0d issue at phase %0d", port_id, issue_plane, phase);
 
   // Read-outs of live buffers only, and no free under a read-out
   readout_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> allocated[deq_addr])
+  assert property (@(posedge clk) disable iff (!armed) deq_valid |-> allocated[deq_addr])
   else $error("mcq_ingress_buffer %0d: read-out of freed buffer %0d", port_id, deq_addr);
 
   for (genvar p = 0; p < 2; p++) begin : g_busy
     no_free_while_read :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         free_valid && plane_busy[p] |-> plane_addr[p] != free_addr)
     else $error("mcq_ingress_buffer %0d: buffer %0d freed during its read-out", port_id, free_addr);
   end
 
   no_free_at_readout_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       free_valid && deq_valid |-> deq_addr != free_addr)
   else
     $error("mcq_ingress_buffer %0d: buffer %0d freed as its read-out starts", port_id, free_addr);
@@ -128,63 +140,63 @@ module mcq_ingress_buffer_chk
   // Banks
   for (genvar b = 0; b < BEATS; b++) begin : g_bank
     no_bank_collision :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         !(read_en[b] && write_valid && (write_bank == BEAT_W'(b))))
     else $error("mcq_ingress_buffer %0d: read and write of bank %0d in one cycle", port_id, b);
 
     no_read_collision :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         !(plane_reading == 2'b11 && plane_beat[0] == BEAT_W'(b) && plane_beat[1] == BEAT_W'(b)))
     else $error("mcq_ingress_buffer %0d: both planes read bank %0d", port_id, b);
   end
 
   write_parity :
-  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> phase[0] != write_bank[0])
+  assert property (@(posedge clk) disable iff (!armed) write_valid |-> phase[0] != write_bank[0])
   else $error("mcq_ingress_buffer %0d: bank %0d written at phase %0d", port_id, write_bank, phase);
 
   // Addresses
   alloc_unused :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> !allocated[alloc_addr])
+  assert property (@(posedge clk) disable iff (!armed) alloc_take |-> !allocated[alloc_addr])
   else $error("mcq_ingress_buffer %0d: address %0d handed out while in use", port_id, alloc_addr);
 
   recycle_in_use :
-  assert property (@(posedge clk) disable iff (!rst_n) recycle_valid |-> allocated[recycle_addr])
+  assert property (@(posedge clk) disable iff (!armed) recycle_valid |-> allocated[recycle_addr])
   else $error("mcq_ingress_buffer %0d: address %0d returned twice", port_id, recycle_addr);
 
   free_in_use :
-  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> allocated[free_addr])
+  assert property (@(posedge clk) disable iff (!armed) free_valid |-> allocated[free_addr])
   else $error("mcq_ingress_buffer %0d: address %0d freed twice", port_id, free_addr);
 
   one_return :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !(recycle_valid && free_valid && (recycle_addr == free_addr)))
   else $error("mcq_ingress_buffer %0d: address %0d returned on two paths", port_id, free_addr);
 
   free_list_room :
-  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> 32'(free_stored) < IB_CELLS)
+  assert property (@(posedge clk) disable iff (!armed) free_valid |-> 32'(free_stored) < IB_CELLS)
   else $error("mcq_ingress_buffer %0d: free list overflow", port_id);
 
   // Admission verdicts reach the cell in progress before its last beat
   verdict_on_live_cell :
-  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> cell_live && !cell_decided)
+  assert property (@(posedge clk) disable iff (!armed) verdict_valid |-> cell_live && !cell_decided)
   else $error("mcq_ingress_buffer %0d: verdict without an undecided cell", port_id);
 
   verdict_before_last_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       last_beat_in |-> cell_decided || verdict_valid)
   else $error("mcq_ingress_buffer %0d: last beat before the verdict", port_id);
 
   // Queues
   one_length_update :
-  assert property (@(posedge clk) disable iff (!rst_n) !(enqueue_update && dequeue_update))
+  assert property (@(posedge clk) disable iff (!armed) !(enqueue_update && dequeue_update))
   else $error("mcq_ingress_buffer %0d: enqueue and dequeue in one cycle", port_id);
 
   no_empty_dequeue :
-  assert property (@(posedge clk) disable iff (!rst_n) dequeue_update |-> update_len != '0)
+  assert property (@(posedge clk) disable iff (!armed) dequeue_update |-> update_len != '0)
   else $error("mcq_ingress_buffer %0d: dequeue of an empty queue", port_id);
 
   one_head_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(enqueue_head_write && dequeue_head_write))
+  assert property (@(posedge clk) disable iff (!armed) !(enqueue_head_write && dequeue_head_write))
   else $error("mcq_ingress_buffer %0d: two head writes in one cycle", port_id);
 
   // A first-use tag clear is written within four cycles, before its cell can
@@ -200,19 +212,19 @@ module mcq_ingress_buffer_chk
   end
 
   tag_clear_prompt :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_clear_wait == 2'd3 |-> tag_clear_now)
+  assert property (@(posedge clk) disable iff (!armed) tag_clear_wait == 2'd3 |-> tag_clear_now)
   else $error("mcq_ingress_buffer %0d: first-use tag clear waited too long", port_id);
 
   // Read-outs: four beats back to back, IB_RD_LAT after the issue
   for (genvar p = 0; p < 2; p++) begin : g_plane
     readout_latency :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         issue_here && (issue_plane == 1'(p))
         |-> ##IB_RD_LAT beat[p].valid && beat[p].sop)
     else $error("mcq_ingress_buffer %0d: plane %0d read-out late", port_id, p);
 
     readout_frame :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         beat[p].valid && beat[p].sop
         |-> !beat[p].eop
         ##1 (beat[p].valid && !beat[p].sop && !beat[p].eop)
@@ -221,7 +233,7 @@ module mcq_ingress_buffer_chk
     else $error("mcq_ingress_buffer %0d: plane %0d read-out not four beats", port_id, p);
 
     readout_start :
-    assert property (@(posedge clk) disable iff (!rst_n) beat[p].valid && !beat[p].sop |-> $past(
+    assert property (@(posedge clk) disable iff (!armed) beat[p].valid && !beat[p].sop |-> $past(
         beat[p].valid
     ) && !$past(
         beat[p].eop
@@ -232,11 +244,11 @@ module mcq_ingress_buffer_chk
   // A drain takes only an issue cycle without a unicast issue for this input,
   // and its free never meets a read-out's
   drain_in_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> !phase[0] && !issue_here)
+  assert property (@(posedge clk) disable iff (!armed) drain_valid |-> !phase[0] && !issue_here)
   else $error("mcq_ingress_buffer %0d: drain beside a unicast issue", port_id);
 
   drain_free_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) !(drain_free_valid && readout_free_valid))
+  assert property (@(posedge clk) disable iff (!armed) !(drain_free_valid && readout_free_valid))
   else $error("mcq_ingress_buffer %0d: drain free beside a read-out free", port_id);
 
   // A head whose every output has been claimed or removed leaves within
@@ -279,7 +291,7 @@ module mcq_ingress_buffer_chk
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_spent
     spent_head_leaves :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(spent_wait[c]) < NUM_CLASSES)
+    assert property (@(posedge clk) disable iff (!armed) 32'(spent_wait[c]) < NUM_CLASSES)
     else
       $error(
           "mcq_ingress_buffer %0d: class %0d head has every output taken and has not left",
@@ -290,7 +302,7 @@ module mcq_ingress_buffer_chk
 
   // Commits only for cells with an address
   commit_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> $past(write_valid))
+  assert property (@(posedge clk) disable iff (!armed) commit_valid |-> $past(write_valid))
   else $error("mcq_ingress_buffer %0d: commit without a write", port_id);
 
   // Order within a VOQ, on one watched cell at a time: the unicast cell
@@ -329,7 +341,7 @@ module mcq_ingress_buffer_chk
   end
 
   dequeue_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       watch_due |-> dequeue_valid && (dequeue_dead || dequeue_addr == watch_addr))
   else
     $error(

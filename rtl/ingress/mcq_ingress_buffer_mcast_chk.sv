@@ -24,41 +24,53 @@ module mcq_ingress_buffer_mcast_chk
     input class_mask_t                              pop_pending
 );
 
+  // Checker only, never synthesized, so this flag may start from an initial value
+  logic reset_seen;
+  logic armed;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen;
+
   // A pop waits for at most one dequeue read and one walker read
   localparam int unsigned POP_BOUND = 4 * NUM_CLASSES;
 
   logic [NUM_CLASSES-1:0][7:0] pop_wait;
 
   advance_of_head :
-  assert property (@(posedge clk) disable iff (!rst_n) advance_valid |-> head_valid[advance_class])
+  assert property (@(posedge clk) disable iff (!armed) advance_valid |-> head_valid[advance_class])
   else $error("mcq_ingress_buffer_mcast: advance of class %0d without a head", advance_class);
 
   claim_of_head :
-  assert property (@(posedge clk) disable iff (!rst_n) claim_valid |-> head_valid[claim_class])
+  assert property (@(posedge clk) disable iff (!armed) claim_valid |-> head_valid[claim_class])
   else $error("mcq_ingress_buffer_mcast: claim of class %0d without a head", claim_class);
 
   table_room :
-  assert property (@(posedge clk) disable iff (!rst_n) claim_new |-> alloc_found)
+  assert property (@(posedge clk) disable iff (!armed) claim_new |-> alloc_found)
   else $error("mcq_ingress_buffer_mcast: reference table full");
 
   issue_known :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> $onehot(issue_hit))
+  assert property (@(posedge clk) disable iff (!armed) issue_valid |-> $onehot(issue_hit))
   else $error("mcq_ingress_buffer_mcast: multicast issue of a cell without exactly one entry");
 
   done_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       done_valid |-> entry_valid[done_entry] && entry_claims[done_entry] != '0)
   else $error("mcq_ingress_buffer_mcast: read-out end for entry %0d without a claim", done_entry);
 
   for (genvar e = 0; e < REF_ENTRIES; e++) begin : g_entry
     claims_in_range :
-    assert property (@(posedge clk) disable iff (!rst_n) entry_valid[e] |-> entry_claims[e] != '1)
+    assert property (@(posedge clk) disable iff (!armed) entry_valid[e] |-> entry_claims[e] != '1)
     else $error("mcq_ingress_buffer_mcast: entry %0d claim count saturated", e);
   end
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
     orphan_free_first :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         advance_valid && advance_class == class_t'(c) && !head_has_entry[c] |-> !orphan[c])
     else $error("mcq_ingress_buffer_mcast: class %0d head left before the last was freed", c);
 
@@ -71,7 +83,7 @@ module mcq_ingress_buffer_mcast_chk
     end
 
     pop_prompt :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(pop_wait[c]) < POP_BOUND)
+    assert property (@(posedge clk) disable iff (!armed) 32'(pop_wait[c]) < POP_BOUND)
     else $error("mcq_ingress_buffer_mcast: class %0d pop waited %0d cycles", c, POP_BOUND);
   end
 

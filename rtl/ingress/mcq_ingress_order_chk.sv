@@ -59,6 +59,18 @@ module mcq_ingress_order_chk
     input logic     walk_read_forward
 );
 
+  // Checker only, never synthesized, so this flag may start from an initial value
+  logic reset_seen;
+  logic armed;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen;
+
   // A ready VOQ is picked within this many cycles: a round of the walker over
   // every VOQ at one pick per slot, with room for pops and full FIFOs
   localparam int unsigned RELEASE_BOUND = 8 * NUM_VOQ + 64;
@@ -175,11 +187,11 @@ module mcq_ingress_order_chk
 
   // Claims never pass the multicast cells enqueued for the output
   claims_behind_cells :
-  assert property (@(posedge clk) disable iff (!rst_n) over_claimed == '0)
+  assert property (@(posedge clk) disable iff (!armed) over_claimed == '0)
   else $error("mcq_ingress_order: VOQ %0d has more claims than cells", first_voq(over_claimed));
 
   released_in_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) over_released == '0)
+  assert property (@(posedge clk) disable iff (!armed) over_released == '0)
   else
     $error(
         "mcq_ingress_order: VOQ %0d released more cells than it holds", first_voq(over_released)
@@ -187,41 +199,41 @@ module mcq_ingress_order_chk
 
   // An unblocked VOQ has every cell released, a blocked one has its frontier
   unblocked_all_released :
-  assert property (@(posedge clk) disable iff (!rst_n) unblocked_unreleased == '0)
+  assert property (@(posedge clk) disable iff (!armed) unblocked_unreleased == '0)
   else
     $error(
         "mcq_ingress_order: VOQ %0d unblocked, unreleased cells", first_voq(unblocked_unreleased)
     );
 
   blocked_has_frontier :
-  assert property (@(posedge clk) disable iff (!rst_n) blocked_empty == '0)
+  assert property (@(posedge clk) disable iff (!armed) blocked_empty == '0)
   else
     $error(
         "mcq_ingress_order: VOQ %0d blocked without an unreleased cell", first_voq(blocked_empty)
     );
 
   moving_is_blocked :
-  assert property (@(posedge clk) disable iff (!rst_n) moving_unblocked == '0)
+  assert property (@(posedge clk) disable iff (!armed) moving_unblocked == '0)
   else $error("mcq_ingress_order: VOQ %0d moving while unblocked", first_voq(moving_unblocked));
 
   ready_released :
-  assert property (@(posedge clk) disable iff (!rst_n) ready_stuck == '0)
+  assert property (@(posedge clk) disable iff (!armed) ready_stuck == '0)
   else
     $error(
         "mcq_ingress_order: VOQ %0d ready for %0d cycles", first_voq(ready_stuck), RELEASE_BOUND
     );
 
   dequeue_released :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       dequeue_valid && !frozen[dequeue_voq] |-> released[dequeue_voq] != '0)
   else $error("mcq_ingress_order: dequeue of VOQ %0d without a released cell", dequeue_voq);
 
   one_direct_increment :
-  assert property (@(posedge clk) disable iff (!rst_n) !(enqueue_inc && dequeue_topup))
+  assert property (@(posedge clk) disable iff (!armed) !(enqueue_inc && dequeue_topup))
   else $error("mcq_ingress_order: enqueue and top-up increments in one cycle");
 
   release_unblocked :
-  assert property (@(posedge clk) disable iff (!rst_n) enqueue_release |-> !enqueue_blocked)
+  assert property (@(posedge clk) disable iff (!armed) enqueue_release |-> !enqueue_blocked)
   else $error("mcq_ingress_order: release at enqueue into a blocked VOQ");
 
   // Order against multicast, on one watched unicast cell at a time. When no
@@ -348,25 +360,25 @@ module mcq_ingress_order_chk
   end
 
   release_after_multicast :
-  assert property (@(posedge clk) disable iff (!rst_n) watch_pick && enqueue_release |-> reached(
+  assert property (@(posedge clk) disable iff (!armed) watch_pick && enqueue_release |-> reached(
       taken[enqueue_voq], named[enqueue_voq]
   ))
   else
     $error("mcq_ingress_order: VOQ %0d released at enqueue ahead of a multicast cell", enqueue_voq);
 
   release_after_multicast_walk :
-  assert property (@(posedge clk) disable iff (!rst_n) watch_release |-> reached(
+  assert property (@(posedge clk) disable iff (!armed) watch_release |-> reached(
       taken[watch_voq], watch_barrier
   ))
   else $error("mcq_ingress_order: VOQ %0d released ahead of a multicast cell", watch_voq);
 
   dequeue_after_release :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       watch_dequeue && watch_ahead == '0 && !watch_dropped |-> watch_released)
   else $error("mcq_ingress_order: VOQ %0d dequeued a cell before its release", watch_voq);
 
   hidden_until_dequeued :
-  assert property (@(posedge clk) disable iff (!rst_n) watching && !watch_dropped && watch_shown && reached(
+  assert property (@(posedge clk) disable iff (!armed) watching && !watch_dropped && watch_shown && reached(
       watch_taken, watch_barrier
   ) |-> order_block[watch_voq[CLASS_W-1:0]][watch_voq[VOQ_W-1:CLASS_W]] ||
       order_single[watch_voq[CLASS_W-1:0]][watch_voq[VOQ_W-1:CLASS_W]])
@@ -374,7 +386,7 @@ module mcq_ingress_order_chk
 
   // A delayed install has the frontier RAM's write port to itself
   install_without_step :
-  assert property (@(posedge clk) disable iff (!rst_n) install_valid |-> !step_valid)
+  assert property (@(posedge clk) disable iff (!armed) install_valid |-> !step_valid)
   else $error("mcq_ingress_order: frontier install and walker step in one cycle");
 
   // Frontier addresses written at once, as flops would hold them. Every read
@@ -401,7 +413,7 @@ module mcq_ingress_order_chk
   end
 
   front_read_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       walk_read_valid |-> front_known[walk_read_voq]
       && walk_read_addr == front_model[walk_read_voq])
   else
@@ -413,6 +425,6 @@ module mcq_ingress_order_chk
     );
 
   front_read_forwarded :
-  cover property (@(posedge clk) disable iff (!rst_n) walk_read_valid && walk_read_forward);
+  cover property (@(posedge clk) disable iff (!armed) walk_read_valid && walk_read_forward);
 
 endmodule

@@ -21,6 +21,18 @@ module mcq_ingress_port_chk
     input ingress_events_t              ingress_events
 );
 
+  // Checker only, never synthesized, so this flag may start from an initial value
+  logic reset_seen;
+  logic armed;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen;
+
   // Output cell tracking
   logic              out_in_cell;
   logic [BEAT_W-1:0] out_beats;
@@ -41,61 +53,61 @@ module mcq_ingress_port_chk
 
   // Framing state
   a_frame_state_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot(
+  assert property (@(posedge clk) disable iff (!armed) $onehot(
       {frame_idle, frame_in_cell, frame_hunt}
   ));
 
   a_beat_index_in_cell :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_in_cell |-> beat_index != '0);
+  assert property (@(posedge clk) disable iff (!armed) frame_in_cell |-> beat_index != '0);
 
   a_forwarding_in_cell :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     beat_valid && !beat_eop |-> frame_in_cell && cell_forwarding);
 
   // Cell interface
   a_control_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       {beat_valid, beat_sop, beat_eop, abort, drop_credit_valid, ingress_events}
   ));
 
   a_sop_eop_need_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (beat_sop || beat_eop) |-> beat_valid);
+  assert property (@(posedge clk) disable iff (!armed) (beat_sop || beat_eop) |-> beat_valid);
 
   a_no_one_beat_cell :
-  assert property (@(posedge clk) disable iff (!rst_n) !(beat_sop && beat_eop));
+  assert property (@(posedge clk) disable iff (!armed) !(beat_sop && beat_eop));
 
   a_sop_outside_cell :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && beat_sop |-> !out_in_cell || abort);
+  assert property (@(posedge clk) disable iff (!armed) beat_valid && beat_sop |-> !out_in_cell || abort);
 
   a_beat_inside_cell :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     beat_valid && !beat_sop |-> out_in_cell && !abort);
 
   a_eop_on_last_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     beat_valid && !beat_sop |-> beat_eop == (out_beats == BEAT_W'(BEATS - 1)));
 
   a_abort_inside_cell :
-  assert property (@(posedge clk) disable iff (!rst_n) abort |-> out_in_cell);
+  assert property (@(posedge clk) disable iff (!armed) abort |-> out_in_cell);
 
   a_info_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     out_in_cell && !(beat_valid && beat_sop) |-> $stable(
       info
   ));
 
   // One credit or one forwarded cell per SOP taken while the port was up
   a_sop_disposed_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     pin_valid && pin_sop && own_up |=> beat_sop ^ drop_credit_valid);
 
   a_no_credit_port_down :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     !(pin_valid && pin_sop && own_up) |=> !beat_sop && !drop_credit_valid);
 
   // One header verdict per cell
   a_one_verdict :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(
       {
         ingress_events.crc_err,
         ingress_events.class_err,
@@ -105,7 +117,7 @@ module mcq_ingress_port_chk
   ));
 
   a_verdict_drops :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     (ingress_events.crc_err || ingress_events.class_err || ingress_events.nodest_drop)
     |-> drop_credit_valid && !beat_sop);
 

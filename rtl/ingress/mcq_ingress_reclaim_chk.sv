@@ -32,6 +32,18 @@ module mcq_ingress_reclaim_chk
     input voq_t   issue_voq
 );
 
+  // Checker only, never synthesized, so this flag may start from an initial value
+  logic reset_seen;
+  logic armed;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen;
+
   // The walk has no reserved tag RAM cycle. A pass reads at most IB_CELLS tags
   // and clears as many, and at full load about one cycle in four is left
   // free, so these bounds hold only while the input's traffic leaves it
@@ -45,18 +57,18 @@ module mcq_ingress_reclaim_chk
 
   // Tag RAM cycles
   walk_uses_free_cycles :
-  assert property (@(posedge clk) disable iff (!rst_n) (tag_read || tag_clear) |-> tag_port_free)
+  assert property (@(posedge clk) disable iff (!armed) (tag_read || tag_clear) |-> tag_port_free)
   else $error("mcq_ingress_reclaim %0d: owner tag access in a busy cycle", port_id);
 
   walk_check_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_check |-> $past(tag_read))
+  assert property (@(posedge clk) disable iff (!armed) walk_check |-> $past(tag_read))
   else $error("mcq_ingress_reclaim %0d: owner tag checked without a read", port_id);
 
   // A released VOQ has no match left on its way to the queue logic
   assign released_voq = release_valid && (32'(release_queue) < NUM_VOQ);
 
   release_after_dequeues :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       released_voq |-> !(issue_here && issue_voq == release_queue[VOQ_W-1:0])
       && !(s1_valid && s1_voq == release_queue[VOQ_W-1:0])
       && !(s2_valid && s2_voq == release_queue[VOQ_W-1:0]))
@@ -68,7 +80,7 @@ module mcq_ingress_reclaim_chk
   // The pick is registered from the next cover set, so it must still be the
   // lowest covered queue when it is used
   release_lowest :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (release_any == (covered != '0)) && (release_first == (covered & (~covered + 1'b1)))
       && (!release_any || (release_first == (NUM_QUEUES'(1) << release_queue))))
   else
@@ -87,7 +99,7 @@ module mcq_ingress_reclaim_chk
   end
 
   no_enqueue_when_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n) e0_valid |-> !frozen_before[e0_queue])
+  assert property (@(posedge clk) disable iff (!armed) e0_valid |-> !frozen_before[e0_queue])
   else $error("mcq_ingress_reclaim %0d: cell linked into quarantined queue %0d", port_id, e0_queue);
 
   // Progress: the walk never waits long for one address, and a quarantine
@@ -106,11 +118,11 @@ module mcq_ingress_reclaim_chk
   end
 
   quarantine_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(held_for) < PASS_BOUND)
+  assert property (@(posedge clk) disable iff (!armed) 32'(held_for) < PASS_BOUND)
   else $error("mcq_ingress_reclaim %0d: a queue quarantined for %0d cycles", port_id, PASS_BOUND);
 
   walk_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(stalled_for) < STALL_BOUND)
+  assert property (@(posedge clk) disable iff (!armed) 32'(stalled_for) < STALL_BOUND)
   else $error("mcq_ingress_reclaim %0d: walk stalled for %0d cycles", port_id, STALL_BOUND);
 
 endmodule

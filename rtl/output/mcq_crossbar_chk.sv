@@ -11,6 +11,18 @@ module mcq_crossbar_chk
     input xbar_beat_t [NUM_PORTS-1:0][1:0] out_beat
 );
 
+  // Checker only, never synthesized, so this flag may start from an initial value
+  logic reset_seen;
+  logic armed;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen;
+
   localparam int unsigned PLANES = 2;
   localparam int unsigned SEQ_W = 4;
   localparam int unsigned HISTORY = ISSUE_TO_OQ + BEATS - 1;
@@ -92,7 +104,7 @@ module mcq_crossbar_chk
     assign plane_issue = issue_valid && issue_plane == 1'(p);
 
     a_issue_spacing :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
       plane_issue |=> !plane_issue ##1 !plane_issue ##1 !plane_issue);
 
     for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
@@ -113,25 +125,25 @@ module mcq_crossbar_chk
 
       // Transfer shape and timing
       a_transfer :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!armed)
         selected |-> ##ISSUE_TO_OQ (valid && sop && !eop)
                      ##1 (valid && !sop && !eop)
                      ##1 (valid && !sop && !eop)
                      ##1 (valid && !sop && eop));
 
       a_sop_after_issue :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!armed)
         valid && sop |-> active[p][j].valid && active_beat[p][j] == '0);
 
       a_beat_inside_transfer :
-      assert property (@(posedge clk) disable iff (!rst_n) valid |-> active[p][j].valid);
+      assert property (@(posedge clk) disable iff (!armed) valid |-> active[p][j].valid);
 
       a_beat_from_source :
-      assert property (@(posedge clk) disable iff (!rst_n) valid |-> from_source);
+      assert property (@(posedge clk) disable iff (!armed) valid |-> from_source);
 
       // Order per input, output and class across both planes
       a_issue_order :
-      assert property (@(posedge clk) disable iff (!rst_n) valid && sop |-> in_order);
+      assert property (@(posedge clk) disable iff (!armed) valid && sop |-> in_order);
     end
   end
 

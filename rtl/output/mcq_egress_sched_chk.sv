@@ -23,44 +23,56 @@ module mcq_egress_sched_chk
     input egress_events_t                                    egress_events
 );
 
+  // Checker only, never synthesized, so this flag may start from an initial value
+  logic reset_seen;
+  logic armed;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen;
+
   logic start;
 
   assign start = read_valid && read_ready;
 
   // Start conditions
   a_start_port_up :
-  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> port_up);
+  assert property (@(posedge clk) disable iff (!armed) read_valid |-> port_up);
 
   a_start_has_cell :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> cell_avail[read_class]);
+  assert property (@(posedge clk) disable iff (!armed) start |-> cell_avail[read_class]);
 
   a_start_has_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> credit[read_class] != '0);
+  assert property (@(posedge clk) disable iff (!armed) start |-> credit[read_class] != '0);
 
   a_start_class_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> class_enable[read_class]);
+  assert property (@(posedge clk) disable iff (!armed) start |-> class_enable[read_class]);
 
   a_start_paid :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> pacer >= (RATE_W + 1)'(RATE_FULL));
+  assert property (@(posedge clk) disable iff (!armed) start |-> pacer >= (RATE_W + 1)'(RATE_FULL));
 
   a_start_spaced :
-  assert property (@(posedge clk) disable iff (!rst_n) start |=> !start);
+  assert property (@(posedge clk) disable iff (!armed) start |=> !start);
 
   // Credits and pacer
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
     a_credit_within_loaded :
-    assert property (@(posedge clk) disable iff (!rst_n) credit[c] <= loaded[c]);
+    assert property (@(posedge clk) disable iff (!armed) credit[c] <= loaded[c]);
 
     a_credit_zero_when_down :
-    assert property (@(posedge clk) disable iff (!rst_n) !$past(port_up) |-> credit[c] == '0);
+    assert property (@(posedge clk) disable iff (!armed) !$past(port_up) |-> credit[c] == '0);
   end
 
   a_pacer_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) pacer <= (RATE_W + 1)'(2 * RATE_FULL));
+  assert property (@(posedge clk) disable iff (!armed) pacer <= (RATE_W + 1)'(2 * RATE_FULL));
 
   // Beats in and out
   a_input_four_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     beat_valid && beat_sop |->
       !beat_eop
       ##1 (beat_valid && !beat_sop && !beat_eop)
@@ -68,7 +80,7 @@ module mcq_egress_sched_chk
       ##1 (beat_valid && !beat_sop && beat_eop));
 
   a_tx_four_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     tx_valid && tx_sop |->
       !tx_eop
       ##1 (tx_valid && !tx_sop && !tx_eop && (tx_vc == $past(
@@ -80,18 +92,18 @@ module mcq_egress_sched_chk
   ))));
 
   a_tx_beat_in_cell :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && !tx_sop |-> $past(
+  assert property (@(posedge clk) disable iff (!armed) tx_valid && !tx_sop |-> $past(
       tx_valid && !tx_eop
   ));
 
   a_tx_start_port_up :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_sop |-> port_up);
+  assert property (@(posedge clk) disable iff (!armed) tx_sop |-> port_up);
 
   a_tx_marks_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (tx_sop || tx_eop) |-> tx_valid);
+  assert property (@(posedge clk) disable iff (!armed) (tx_sop || tx_eop) |-> tx_valid);
 
   a_outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       {read_valid, read_class, tx_valid, tx_sop, tx_eop, tx_vc, egress_events}
   ));
 

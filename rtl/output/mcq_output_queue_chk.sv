@@ -48,6 +48,18 @@ module mcq_output_queue_chk
     input logic                                          input_issue
 );
 
+  // Checker only, never synthesized, so this flag may start from an initial value
+  logic reset_seen;
+  logic armed;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen;
+
   localparam phase_t START_PHASE_A = phase_t'(32'(ISSUE_PHASE_A) + ISSUE_TO_OQ);
   localparam phase_t START_PHASE_B = phase_t'(32'(ISSUE_PHASE_B) + ISSUE_TO_OQ);
 
@@ -71,26 +83,26 @@ module mcq_output_queue_chk
   // Bank schedule
   for (genvar b = 0; b < BEATS; b++) begin : g_bank
     a_bank_one_access :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+    assert property (@(posedge clk) disable iff (!armed) $onehot0(
         {bank_write_a[b], bank_write_b[b], bank_read[b]}
     ));
   end
 
   a_read_ready_even :
-  assert property (@(posedge clk) disable iff (!rst_n) read_ready |-> !phase[0]);
+  assert property (@(posedge clk) disable iff (!armed) read_ready |-> !phase[0]);
 
   // Arrivals
   a_plane_a_start_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     arrive[0].valid && arrive[0].sop |-> phase == START_PHASE_A);
 
   a_plane_b_start_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     arrive[1].valid && arrive[1].sop |-> phase == START_PHASE_B);
 
   for (genvar p = 0; p < 2; p++) begin : g_plane
     a_four_beats :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
       arrive[p].valid && arrive[p].sop |->
         !arrive[p].eop
         ##1 (arrive[p].valid && !arrive[p].sop && !arrive[p].eop)
@@ -98,13 +110,13 @@ module mcq_output_queue_chk
         ##1 (arrive[p].valid && !arrive[p].sop && arrive[p].eop));
 
     a_beat_in_cell :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
       arrive[p].valid && !arrive[p].sop |-> $past(
         arrive[p].valid && !arrive[p].eop
     ));
 
     a_issue_then_arrival :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
       reserve && (issue_plane == 1'(p)) |->
         ##ISSUE_TO_OQ (arrive[p].valid && arrive[p].sop
                        && (arrive[p].tclass == $past(
@@ -112,57 +124,57 @@ module mcq_output_queue_chk
     ))));
 
     a_arrival_was_issued :
-    assert property (@(posedge clk) disable iff (!rst_n) arrive[p].valid && arrive[p].sop |-> $past(
+    assert property (@(posedge clk) disable iff (!armed) arrive[p].valid && arrive[p].sop |-> $past(
         reserve && (issue_plane == 1'(p)), ISSUE_TO_OQ
     ));
   end
 
   // Space
   a_total_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) total <= OQ_COUNT_W'(OQ_CELLS));
+  assert property (@(posedge clk) disable iff (!armed) total <= OQ_COUNT_W'(OQ_CELLS));
 
   a_total_is_sum :
-  assert property (@(posedge clk) disable iff (!rst_n) total == count_sum);
+  assert property (@(posedge clk) disable iff (!armed) total == count_sum);
 
   a_alloc_has_address :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     alloc && bump_count[OQ_ADDR_W] |-> !free_empty);
 
   a_free_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) free_push |-> !free_full);
+  assert property (@(posedge clk) disable iff (!armed) free_push |-> !free_full);
 
   a_one_free_push :
-  assert property (@(posedge clk) disable iff (!rst_n) !(drop && read_done));
+  assert property (@(posedge clk) disable iff (!armed) !(drop && read_done));
 
   a_addresses_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) in_use <= total);
+  assert property (@(posedge clk) disable iff (!armed) in_use <= total);
 
   a_release_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) release_cell |-> count[release_class] != '0);
+  assert property (@(posedge clk) disable iff (!armed) release_cell |-> count[release_class] != '0);
 
   // Queues
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
     a_linked_reserved :
-    assert property (@(posedge clk) disable iff (!rst_n) linked[c] <= count[c]);
+    assert property (@(posedge clk) disable iff (!armed) linked[c] <= count[c]);
 
     a_head_not_tail :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
       linked[c] > OQ_COUNT_W'(1) |-> head[c] != tail[c]);
   end
 
   a_read_has_cell :
-  assert property (@(posedge clk) disable iff (!rst_n) read_fire |-> cell_avail[read_class]);
+  assert property (@(posedge clk) disable iff (!armed) read_fire |-> cell_avail[read_class]);
 
   a_next_ram_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     next_write && next_read |-> tail[complete_class] != head[read_class]);
 
   a_link_or_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) !(link && drop));
+  assert property (@(posedge clk) disable iff (!armed) !(link && drop));
 
   // Egress beats
   a_egress_four_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     beat_valid && beat_sop |->
       !beat_eop
       ##1 (beat_valid && !beat_sop && !beat_eop)
@@ -170,17 +182,17 @@ module mcq_output_queue_chk
       ##1 (beat_valid && !beat_sop && beat_eop));
 
   a_egress_beat_in_cell :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_sop |-> $past(
+  assert property (@(posedge clk) disable iff (!armed) beat_valid && !beat_sop |-> $past(
       beat_valid && !beat_eop
   ));
 
   a_poison_with_sop :
-  assert property (@(posedge clk) disable iff (!rst_n) cell_poison |-> beat_valid && beat_sop);
+  assert property (@(posedge clk) disable iff (!armed) cell_poison |-> beat_valid && beat_sop);
 
   // Flush. The drain of the disable sequence must have let every matching of
   // this port land, so nothing is in flight or being read when it starts.
   a_flush_nothing_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_start |-> count == linked);
+  assert property (@(posedge clk) disable iff (!armed) flush_start |-> count == linked);
 
   // Cycles since a matching last named this port, as input or output
   int unsigned since_issue;
@@ -194,22 +206,22 @@ module mcq_output_queue_chk
   end
 
   a_flush_after_landing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     flush_start |-> since_issue >= ISSUE_TO_OQ + BEATS - 1);
 
   a_flush_no_issue :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     flush_request |-> !reserve && !input_issue);
 
   a_flush_no_arrival :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     flush_request |-> !arrive[0].valid && !arrive[1].valid);
 
   a_flush_no_read :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_request |-> !read_fire);
+  assert property (@(posedge clk) disable iff (!armed) flush_request |-> !read_fire);
 
   a_outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       {bp, cell_avail, read_ready, beat_valid, beat_sop, beat_eop, cell_poison, oq_events}
   ));
 
@@ -358,7 +370,7 @@ module mcq_output_queue_chk
     // A cell found uncorrectable in a bank is sent poisoned, so only its
     // framing and class are compared
     a_watched_read_out :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
       due |-> beat_valid && beat_sop == (due_beat == '0) &&
               beat_eop == (due_beat == BEAT_W'(BEATS - 1)) &&
               beat_class == tclass &&
@@ -368,11 +380,11 @@ module mcq_output_queue_chk
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_avail
     a_cells_available :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
       cell_avail[c] == (landed_cells[c] != read_cells[c]));
   end
 
   a_poison_drop_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) oq_events.poison_drop == poison_landed);
+  assert property (@(posedge clk) disable iff (!armed) oq_events.poison_drop == poison_landed);
 
 endmodule

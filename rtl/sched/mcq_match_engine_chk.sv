@@ -73,6 +73,18 @@ module mcq_match_engine_chk
     input port_mask_t [      BANKS-1:0]                 complete_out_matched
 );
 
+  // Checker only, never synthesized, so this flag may start from an initial value
+  logic reset_seen;
+  logic armed;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen;
+
   localparam int unsigned MAX_STEPS = MATCH_LATENCY + 1;
   localparam int unsigned OFFSET_LOAD = OFFSET_GRANT + ITER_MAX;
   localparam int unsigned OFFSET_START = OFFSET_GRANT - 1;
@@ -263,7 +275,7 @@ module mcq_match_engine_chk
   end
 
   step_unmasked :
-  assert property (@(posedge clk) disable iff (!rst_n) steps_unmasked)
+  assert property (@(posedge clk) disable iff (!armed) steps_unmasked)
   else $error("mcq_match_engine: a step took a pair masked by an older matching");
 
   // Issue against the records
@@ -343,7 +355,7 @@ module mcq_match_engine_chk
   end
 
   issue_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_valid == due[MATCH_LATENCY])
+  assert property (@(posedge clk) disable iff (!armed) issue_valid == due[MATCH_LATENCY])
   else
     $error(
         "mcq_match_engine: issue.valid %0b, snapshot %0d cycles ago %0b",
@@ -353,60 +365,60 @@ module mcq_match_engine_chk
     );
 
   issue_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     issue_valid |-> phase == (issue_plane ? ISSUE_PHASE_B : ISSUE_PHASE_A))
   else $error("mcq_match_engine: plane %0b issued on phase %0d", issue_plane, phase);
 
   issue_planes_alternate :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     issue_valid && issued_two_ago |-> issue_plane != plane_two_ago)
   else $error("mcq_match_engine: two consecutive matchings on plane %0b", issue_plane);
 
   issue_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     !issue_valid |-> by_output == '0 && by_input == '0)
   else $error("mcq_match_engine: issue entries without issue.valid");
 
   issue_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> issue_pairs_requested)
+  assert property (@(posedge clk) disable iff (!armed) issue_valid |-> issue_pairs_requested)
   else
     $error(
         "mcq_match_engine: slot %0d issued a pair that is not a request of its snapshot", issue_slot
     );
 
   issue_one_to_one :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> issue_views_agree)
+  assert property (@(posedge clk) disable iff (!armed) issue_valid |-> issue_views_agree)
   else $error("mcq_match_engine: slot %0d uses a port twice or its views disagree", issue_slot);
 
   issue_multicast :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> issue_claims_kept)
+  assert property (@(posedge clk) disable iff (!armed) issue_valid |-> issue_claims_kept)
   else $error("mcq_match_engine: slot %0d issue differs from its multicast claims", issue_slot);
 
   issue_maximality :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> issue_maximal)
+  assert property (@(posedge clk) disable iff (!armed) issue_valid |-> issue_maximal)
   else $error("mcq_match_engine: slot %0d left a request with both ends free", issue_slot);
 
   issue_held :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> issue_pairs_held)
+  assert property (@(posedge clk) disable iff (!armed) issue_valid |-> issue_pairs_held)
   else $error("mcq_match_engine: slot %0d issued a pair it does not hold", issue_slot);
 
   // Snapshots and stage handshakes
   snapshot_even :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_valid |-> !phase[0])
+  assert property (@(posedge clk) disable iff (!armed) snap_valid |-> !phase[0])
   else $error("mcq_match_engine: snapshot on odd phase %0d", phase);
 
   early_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     early_valid == due[OFFSET_EARLY] && (!early_valid || early_slot == due_slot[OFFSET_EARLY]))
   else $error("mcq_match_engine: early allocation out of step");
 
   late_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     late_valid == due[OFFSET_LATE] && (!late_valid || late_slot == due_slot[OFFSET_LATE]))
   else $error("mcq_match_engine: late fill out of step");
 
   early_late_parity :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     (!early_valid || phase[0]) && (!late_valid || !phase[0]))
   else $error("mcq_match_engine: early allocation or late fill on the wrong parity");
 
@@ -439,19 +451,19 @@ module mcq_match_engine_chk
   end
 
   hold_valid_span :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_valid == expect_hold_valid)
+  assert property (@(posedge clk) disable iff (!armed) hold_valid == expect_hold_valid)
   else $error("mcq_match_engine: hold_valid %b, expected %b", hold_valid, expect_hold_valid);
 
   hold_within_snapshot :
-  assert property (@(posedge clk) disable iff (!rst_n) holds_in_snapshot)
+  assert property (@(posedge clk) disable iff (!armed) holds_in_snapshot)
   else $error("mcq_match_engine: a hold outside its snapshot or its flight");
 
   hold_only_shrinks :
-  assert property (@(posedge clk) disable iff (!rst_n) holds_shrink)
+  assert property (@(posedge clk) disable iff (!armed) holds_shrink)
   else $error("mcq_match_engine: a hold grew during its flight");
 
   hold_class_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_classes)
+  assert property (@(posedge clk) disable iff (!armed) hold_classes)
   else $error("mcq_match_engine: hold_class differs from the snapshot");
 
   // Multicast replies: an input is busy exactly when it claims, all claims
@@ -512,12 +524,12 @@ module mcq_match_engine_chk
   end
 
   early_reply :
-  assert property (@(posedge clk) disable iff (!rst_n) early_valid |-> early_reply_ok)
+  assert property (@(posedge clk) disable iff (!armed) early_valid |-> early_reply_ok)
   else
     $error("mcq_match_engine: early claims without a busy input, or a busy input without claims");
 
   late_reply :
-  assert property (@(posedge clk) disable iff (!rst_n) late_valid |-> late_reply_ok)
+  assert property (@(posedge clk) disable iff (!armed) late_valid |-> late_reply_ok)
   else $error("mcq_match_engine: late claims on ports that are not free");
 
   // One arbitration step per arbiter and cycle: each bank serves one grant
@@ -547,7 +559,7 @@ module mcq_match_engine_chk
     end
 
     bank_one_step :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+    assert property (@(posedge clk) disable iff (!armed) $onehot0(
         grant_users
     ) && $onehot0(
         accept_users
@@ -557,13 +569,13 @@ module mcq_match_engine_chk
     else $error("mcq_match_engine: bank %0d serves two matchings in one step", b);
 
     pointers_on_first_accept :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
       (grant_ptr_write[b] != '0 || accept_ptr_write[b] != '0) |->
           accept_first[b] && accept_active[b])
     else $error("mcq_match_engine: bank %0d moved a pointer outside iteration 1", b);
 
     accept_one_to_one :
-    assert property (@(posedge clk) disable iff (!rst_n) $countones(
+    assert property (@(posedge clk) disable iff (!armed) $countones(
         accept_in_set[b]
     ) == $countones(
         accept_out_set[b]
@@ -571,7 +583,7 @@ module mcq_match_engine_chk
     else $error("mcq_match_engine: bank %0d accept step took a matched or shared output", b);
 
     complete_free_only :
-    assert property (@(posedge clk) disable iff (!rst_n) $countones(
+    assert property (@(posedge clk) disable iff (!armed) $countones(
         complete_in_set[b]
     ) == $countones(
         complete_out_set[b]
@@ -595,7 +607,7 @@ module mcq_match_engine_chk
   end
 
   start_one_to_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+  assert property (@(posedge clk) disable iff (!armed) $countones(
       start_in_set
   ) == $countones(
       start_out_set
@@ -603,7 +615,7 @@ module mcq_match_engine_chk
   else $error("mcq_match_engine: the starter took a matched or shared port");
 
   start_in_stage :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     (start_in_set != '0) |-> start_active && due[OFFSET_START] && start_requested)
   else $error("mcq_match_engine: starter match outside its stage or its snapshot");
 
@@ -624,17 +636,17 @@ module mcq_match_engine_chk
   end
 
   slot_per_matching :
-  assert property (@(posedge clk) disable iff (!rst_n) slots_distinct)
+  assert property (@(posedge clk) disable iff (!armed) slots_distinct)
   else $error("mcq_match_engine: two matchings in flight share a slot");
 
   pointer_writer_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     ((grant_ptr_write[0] | accept_ptr_write[0]) == '0) ||
         ((grant_ptr_write[1] | accept_ptr_write[1]) == '0))
   else $error("mcq_match_engine: both banks moved pointers in one cycle");
 
   complete_needs_run :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     (complete_active[0] || complete_in_set[0] == '0) &&
         (complete_active[1] || complete_in_set[1] == '0))
   else $error("mcq_match_engine: completion matched while idle");

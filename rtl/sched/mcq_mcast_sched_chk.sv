@@ -62,6 +62,18 @@ module mcq_mcast_sched_chk
     input port_mask_t  [NUM_PORTS-1:0]                  remove_outputs
 );
 
+  // Checker only, never synthesized, so this flag may start from an initial value
+  logic reset_seen;
+  logic armed;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen;
+
   // Head cells as the buffer sees them
   class_mask_t [     NUM_PORTS-1:0]                                 cell_valid;
   ib_addr_t    [     NUM_PORTS-1:0][NUM_CLASSES-1:0]                cell_addr;
@@ -372,7 +384,7 @@ module mcq_mcast_sched_chk
   end
 
   late_after_early :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     late_valid == early_seen[LATE_AFTER_EARLY] &&
     (!late_valid || late_slot == early_seen_slot[LATE_AFTER_EARLY]))
   else
@@ -381,56 +393,56 @@ module mcq_mcast_sched_chk
     );
 
   stages_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(early_valid && late_valid))
+  assert property (@(posedge clk) disable iff (!armed) !(early_valid && late_valid))
   else $error("mcq_mcast_sched: early allocation and late fill in one cycle");
 
   claim_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !claim_twice)
+  assert property (@(posedge clk) disable iff (!armed) !claim_twice)
   else $error("mcq_mcast_sched: an output claimed twice for one cell");
 
   claim_in_residue :
-  assert property (@(posedge clk) disable iff (!rst_n) !claim_outside && !remove_outside)
+  assert property (@(posedge clk) disable iff (!armed) !claim_outside && !remove_outside)
   else $error("mcq_mcast_sched: a claim or removal outside the cell's residue");
 
   events_on_head :
-  assert property (@(posedge clk) disable iff (!rst_n) !event_without_head)
+  assert property (@(posedge clk) disable iff (!armed) !event_without_head)
   else $error("mcq_mcast_sched: claim, removal or head move for a class without a head");
 
   move_when_done :
-  assert property (@(posedge clk) disable iff (!rst_n) !move_early)
+  assert property (@(posedge clk) disable iff (!armed) !move_early)
   else $error("mcq_mcast_sched: head moved with outputs left in its residue");
 
   early_visible :
-  assert property (@(posedge clk) disable iff (!rst_n) !early_beyond && !early_level_low)
+  assert property (@(posedge clk) disable iff (!armed) !early_beyond && !early_level_low)
   else
     $error(
         "mcq_mcast_sched: early grant of an output the offer may not take, or below the top level"
     );
 
   early_no_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !early_idle)
+  assert property (@(posedge clk) disable iff (!armed) !early_idle)
   else
     $error(
         "mcq_mcast_sched: output left out of the early allocation without a unicast request above"
     );
 
   late_visible :
-  assert property (@(posedge clk) disable iff (!rst_n) !late_beyond && !late_level_low)
+  assert property (@(posedge clk) disable iff (!armed) !late_beyond && !late_level_low)
   else
     $error(
         "mcq_mcast_sched: late grant of an output the offer may not take, or below the top level"
     );
 
   late_maximal :
-  assert property (@(posedge clk) disable iff (!rst_n) !late_idle)
+  assert property (@(posedge clk) disable iff (!armed) !late_idle)
   else $error("mcq_mcast_sched: free output left beside a visible offer after the late fill");
 
   grants_agree :
-  assert property (@(posedge clk) disable iff (!rst_n) !views_differ)
+  assert property (@(posedge clk) disable iff (!armed) !views_differ)
   else $error("mcq_mcast_sched: grants and the claims sent to the engine differ");
 
   claim_references :
-  assert property (@(posedge clk) disable iff (!rst_n) !first_wrong)
+  assert property (@(posedge clk) disable iff (!armed) !first_wrong)
   else $error("mcq_mcast_sched: claim or claim_first to the buffer differs from the grants");
 
 endmodule

@@ -41,6 +41,18 @@ module mcq_request_agg_chk
     input port_mask_t flush_ports
 );
 
+  // Checker only, never synthesized, so this flag may start from an initial value
+  logic reset_seen;
+  logic armed;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen;
+
   typedef struct packed {
     logic   found;
     port_t  input_port;
@@ -118,7 +130,7 @@ module mcq_request_agg_chk
   end
 
   flushed_pair_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) !flushed_count.found)
+  assert property (@(posedge clk) disable iff (!armed) !flushed_count.found)
   else
     $error(
         "request_agg: count of flushed input %0d output %0d class %0d not cleared",
@@ -128,7 +140,7 @@ module mcq_request_agg_chk
     );
 
   count_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) !underflow.found)
+  assert property (@(posedge clk) disable iff (!armed) !underflow.found)
   else
     $error(
         "request_agg: issue at zero count, input %0d output %0d class %0d",
@@ -138,7 +150,7 @@ module mcq_request_agg_chk
     );
 
   count_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) !overflow.found)
+  assert property (@(posedge clk) disable iff (!armed) !overflow.found)
   else
     $error(
         "request_agg: increment at count %0d, input %0d output %0d class %0d",
@@ -158,16 +170,16 @@ module mcq_request_agg_chk
   end
 
   empty_slot_holds_nothing :
-  assert property (@(posedge clk) disable iff (!rst_n) empty_slot_holds == '0)
+  assert property (@(posedge clk) disable iff (!armed) empty_slot_holds == '0)
   else $error("request_agg: slots %b hold pairs while not valid", empty_slot_holds);
 
   // Snapshot timing. This one must hold in reset too, so it has no disable.
   snap_never_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !snap_valid)
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |-> !snap_valid)
   else $error("request_agg: snap_valid during reset");
 
   snap_on_even_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_valid == !phase[0])
+  assert property (@(posedge clk) disable iff (!armed) snap_valid == !phase[0])
   else $error("request_agg: snap_valid %0b at phase %0d", snap_valid, phase);
 
   // Masks and levels one cycle back, as the compute cycle sees them
@@ -303,11 +315,11 @@ module mcq_request_agg_chk
 
   // The first snapshot after reset is the empty reset value
   snap_empty_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_valid && !expect_valid |-> snap_req == '0)
+  assert property (@(posedge clk) disable iff (!armed) snap_valid && !expect_valid |-> snap_req == '0)
   else $error("request_agg: first snapshot after reset not empty");
 
   snap_request_free :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_valid && expect_valid |-> !not_free.found)
+  assert property (@(posedge clk) disable iff (!armed) snap_valid && expect_valid |-> !not_free.found)
   else
     $error(
         "request_agg: request input %0d output %0d class %0d without a count above its matched holds",
@@ -317,7 +329,7 @@ module mcq_request_agg_chk
     );
 
   snap_request_unmasked :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_valid && expect_valid |-> !masked.found)
+  assert property (@(posedge clk) disable iff (!armed) snap_valid && expect_valid |-> !masked.found)
   else
     $error(
         "request_agg: request input %0d output %0d class %0d for a port down or a class masked",
@@ -354,17 +366,17 @@ module mcq_request_agg_chk
   end
 
   drain_share :
-  assert property (@(posedge clk) disable iff (!rst_n) requested_run <= DRAIN_SHARE)
+  assert property (@(posedge clk) disable iff (!armed) requested_run <= DRAIN_SHARE)
   else $error("request_agg: %0d snapshots in a row with requests during a flush", requested_run);
 
   drain_share_rare :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       snap_valid && expect_valid && withheld_whole && expect_req != '0
       |-> since_withheld >= DRAIN_SHARE - 2)
   else $error("request_agg: snapshot withheld %0d snapshots after the last", since_withheld);
 
   snap_matches_model :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       snap_valid && expect_valid && !withheld_whole |-> !mismatch.found)
   else
     $error(
@@ -437,7 +449,7 @@ module mcq_request_agg_chk
   end
 
   last_snapshot_held :
-  assert property (@(posedge clk) disable iff (!rst_n) last_snap_valid |-> last_snap_seen)
+  assert property (@(posedge clk) disable iff (!armed) last_snap_valid |-> last_snap_seen)
   else $error("request_agg: no slot holds the last snapshot in the cycle after it");
 
 endmodule

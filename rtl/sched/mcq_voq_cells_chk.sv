@@ -19,6 +19,18 @@ module mcq_voq_cells_chk
     input issue_in_t   [NUM_PORTS-1:0] issue_by_input
 );
 
+  // Checker only, never synthesized, so this flag may start from an initial value
+  logic reset_seen;
+  logic armed;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen;
+
   typedef logic [IB_COUNT_W-1:0] cells_t;
 
   typedef struct packed {
@@ -88,7 +100,7 @@ module mcq_voq_cells_chk
   end
 
   issue_takes_counted_cell :
-  assert property (@(posedge clk) disable iff (!rst_n) !overdrawn.found)
+  assert property (@(posedge clk) disable iff (!armed) !overdrawn.found)
   else
     $error(
         "mcq_request_agg: input %0d matched VOQ %0d (output %0d class %0d) with no cell counted",
