@@ -120,13 +120,14 @@ elab-p%: filelist-check
 UNIT_TESTS :=
 UNIT_C_TESTS :=
 TOP_TESTS :=
+REGRESS_TESTS :=
 -include $(sort $(wildcard dv/unit/*/test.mk))
 -include dv/top/test.mk
 PERF_TESTS :=
 -include dv/top/perf.mk
 
 TESTS := $(UNIT_TESTS) $(TOP_TESTS)
-ALL_TESTS := $(TESTS) $(PERF_TESTS)
+ALL_TESTS := $(TESTS) $(REGRESS_TESTS) $(PERF_TESTS)
 
 # Tests run in parallel, in the caller's job slots when make was started with -j
 TEST_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
@@ -158,8 +159,11 @@ VERILATOR_CFLAGS := -CFLAGS "-I$(CURDIR)/dv/top -I$(CURDIR)/dv/common"
 model_kind = $(if $(strip $($(1)_CPP)),exe,main)
 model_kind_flags = $(if $(filter exe,$(1)),--cc --exe,--main --exe)
 
+# Coverage settings and make coverage
+include dv/coverage/coverage.mk
+
 verilator_command = verilator $(call model_kind_flags,$(call model_kind,$(1))) \
-	$(VERILATOR_FLAGS) \
+	$(VERILATOR_FLAGS) $(if $(call model_coverage,$(1)),$(COVERAGE_FLAGS)) \
 	--output-split $(VERILATOR_SPLIT) --output-split-cfuncs $(VERILATOR_SPLIT) \
 	-Mdir $(BUILD)/$(2) --top-module $($(1)_TOP) \
 	$(addprefix +define+,$($(1)_DEFINES)) \
@@ -174,9 +178,9 @@ verilator_command = verilator $(call model_kind_flags,$(call model_kind,$(1))) \
 # of the tree (make mutants) sets VERILATOR_RUNTIME to this tree's libraries,
 # which it then only reads.
 VERILATOR_RUNTIME ?= $(CURDIR)/$(BUILD)/verilator_runtime
-RUNTIME_OBJECTS := verilated.o verilated_threads.o verilated_timing.o verilated_dpi.o
+RUNTIME_OBJECTS := verilated.o verilated_threads.o verilated_timing.o verilated_dpi.o verilated_cov.o
 runtime_library = $(VERILATOR_RUNTIME)/$(call model_kind,$(1))/libverilated.a
-runtime_command = verilator $(call model_kind_flags,$(1)) $(VERILATOR_FLAGS) -Mdir . \
+runtime_command = verilator $(call model_kind_flags,$(1)) $(VERILATOR_FLAGS) --coverage-line -Mdir . \
 	--top-module mcq_runtime_stub mcq_runtime_stub.sv
 
 # The library is compiled at -O3 rather than Verilator's -Os, because every
@@ -240,7 +244,8 @@ $(BUILD)/$(1)/build.cmd: FORCE
 	  cmp -s $$@.$$$$$$$$ $$@ || mv $$@.$$$$$$$$ $$@; rm -f $$@.$$$$$$$$
 
 $(BUILD)/$(1)/V$($(2)_TOP): $(BUILD)/$(1)/build.cmd $(call runtime_library,$(2)) \
-	  $(wildcard $($(2)_FILES) $($(2)_CPP)) $(call model_headers,$(2))
+	  $(wildcard $($(2)_FILES) $($(2)_CPP)) $(call model_headers,$(2)) \
+	  $(if $(call model_coverage,$(2)),$(COVERAGE_VLT))
 	@rm -f $(BUILD)/$(1)/build.failed
 	@echo "BUILD $(1)"
 	+@flock $(BUILD)/$(1)/build.lock sh -c '{ [ $$@ -nt $(call runtime_library,$(2)) ] || rm -f $$@; } && \
@@ -289,6 +294,14 @@ test:
 	  $(foreach t,$(call slow_first,$(TESTS)) $(UNIT_C_TESTS),$(BUILD)/$(t)/result) || true
 	@dv/test_summary.sh $(BUILD) $(KNOWN_FAILING) \
 	  $(foreach t,$(TESTS),$(t):$(call test_build,$(t))) $(foreach t,$(UNIT_C_TESTS),$(t):$(t))
+
+# The 32-port runs that CI leaves out because of their length
+.PHONY: regress
+regress:
+	@[ -n "$(strip $(REGRESS_TESTS))" ] || { echo "FAIL regress: no test is declared"; exit 1; }
+	@rm -f $(foreach t,$(REGRESS_TESTS),$(BUILD)/$(t)/result)
+	@$(MAKE) --no-print-directory -k $(TEST_JOBS) $(foreach t,$(REGRESS_TESTS),$(BUILD)/$(t)/result) || true
+	@dv/test_summary.sh $(BUILD) $(KNOWN_FAILING) $(foreach t,$(REGRESS_TESTS),$(t):$(call test_build,$(t)))
 
 # Full-length performance runs, outside CI because of their length
 .PHONY: perf

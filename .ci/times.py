@@ -192,6 +192,10 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build")
     parser.add_argument("--cores", default="8,2")
+    parser.add_argument(
+        "--assume", action="append", default=[], metavar="KIND:NAME:SECONDS",
+        help="CPU seconds of a part without a record, for an estimate: build:NAME:VERILATE:COMPILE, "
+        "test:NAME:SECONDS (a declared test) or check:NAME:SECONDS")
     args = parser.parse_args()
     root = Path(__file__).resolve().parent.parent
     build = root / args.build
@@ -211,6 +215,29 @@ def main():
     tests = read_tests(build, pairs)
     checks = read_checks(build)
     stage, stage_missing = read_mutants(build)
+
+    # Assumed figures fill only parts without a record
+    assumed = []
+    for entry in args.assume:
+        fields = entry.split(":")
+        try:
+            if fields[0] == "build" and len(fields) == 4:
+                if fields[1] not in builds:
+                    builds[fields[1]] = (float(fields[2]), float(fields[3]))
+                    assumed.append(entry)
+            elif fields[0] == "test" and len(fields) == 3 and fields[1] in pairs:
+                if fields[1] not in tests:
+                    tests[fields[1]] = (pairs[fields[1]], float(fields[2]))
+                    assumed.append(entry)
+            elif fields[0] == "check" and len(fields) == 3:
+                if fields[1] not in checks:
+                    checks[fields[1]] = float(fields[2])
+                    assumed.append(entry)
+            else:
+                sys.exit(f"times: --assume {entry} is not a build, a declared test or a check")
+        except ValueError:
+            sys.exit(f"times: --assume {entry} has a field that is not a number")
+
     missing = [test for test in pairs if test not in tests]
     unbuilt = sorted({pairs[test] for test in pairs} - set(builds))
 
@@ -237,6 +264,8 @@ def main():
             + ", ".join(f"{name} {seconds:.0f} s" for name, seconds in parts.items())
             + f", total {minutes(sum(parts.values()))} of CPU time"
         )
+    if assumed:
+        print(f"assumed, not measured: {', '.join(assumed)}")
     if missing:
         print(f"no CPU time for {len(missing)} tests (not run, or run before times were recorded)")
     if unbuilt:

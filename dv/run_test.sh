@@ -10,7 +10,7 @@ shift 4
 
 mkdir -p "$run_dir"
 cd "$run_dir"
-rm -f result
+rm -f result coverage.dat
 
 start=$(date +%s)
 timeout --kill-after=10 "$timeout_seconds" "$binary" +verilator+rand+reset+2 "$@" > run.log 2>&1

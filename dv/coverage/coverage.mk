@@ -1,0 +1,21 @@
+# Line, branch and cover-property coverage, collected from the same runs as
+# make test. Models with a main of Verilator's, and the top-level testbench,
+# write coverage.dat when they end. The unit benches with a C++ main of their
+# own do not, so they are built without coverage. A copy of the tree made by
+# make mutants sets VERILATOR_RUNTIME and builds without coverage.
+COVERAGE ?= $(if $(filter file,$(origin VERILATOR_RUNTIME)),1,0)
+COVERAGE_VLT := dv/coverage/coverage.vlt
+COVERAGE_FLAGS := --coverage-line --coverage-user $(COVERAGE_VLT)
+model_coverage = $(and $(filter 1,$(COVERAGE)),$(or $(filter main,$(call model_kind,$(1))),$(filter mcq_top,$($(1)_TOP))))
+
+# Figures over the tests of make test, read from the data their runs wrote.
+# Tests whose results are missing or older than their model run first.
+COVERAGE_TESTS = $(foreach t,$(TESTS),$(if $(call model_coverage,$(t)),$(t)))
+
+.PHONY: coverage
+coverage:
+	@[ "$(COVERAGE)" = 1 ] || { echo "FAIL coverage: the models are built without coverage (COVERAGE=$(COVERAGE))"; exit 1; }
+	@$(MAKE) --no-print-directory -k $(TEST_JOBS) $(foreach t,$(COVERAGE_TESTS),$(BUILD)/$(t)/result) || true
+	@mkdir -p $(BUILD)/coverage
+	@python3 dv/coverage/coverage.py --uncovered $(BUILD)/coverage/uncovered.txt \
+	  $(foreach t,$(COVERAGE_TESTS),$(BUILD)/$(t)/coverage.dat) | tee $(BUILD)/coverage/report.txt
