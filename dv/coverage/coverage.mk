@@ -9,8 +9,10 @@ COVERAGE_FLAGS := --coverage-line --coverage-user $(COVERAGE_VLT)
 model_coverage = $(and $(filter 1,$(COVERAGE)),$(or $(filter main,$(call model_kind,$(1))),$(filter mcq_top,$($(1)_TOP))))
 
 # Figures over the tests of make test, read from the data their runs wrote.
-# Tests whose results are missing or older than their model run first.
-COVERAGE_TESTS = $(foreach t,$(TESTS),$(if $(call model_coverage,$(t)),$(t)))
+# Tests whose results are missing or older than their model run first. A test
+# that never builds the design sets <t>_COVERAGE := 0, because it writes no
+# data.
+COVERAGE_TESTS = $(foreach t,$(TESTS),$(if $(filter 0,$($(t)_COVERAGE)),,$(if $(call model_coverage,$(t)),$(t))))
 
 .PHONY: coverage
 coverage:

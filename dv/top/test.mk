@@ -23,6 +23,8 @@ mcq_regress_test = $(call mcq_declare_test,REGRESS_TESTS,$(1),$(2),$(3))
 
 # Models and bring-up
 $(eval $(call mcq_top_test,model_selftest,top8,+seed=model_selftest))
+# The models alone, without the design, so there is no coverage data
+model_selftest_COVERAGE := 0
 $(eval $(call mcq_top_test,smoke8,top8,+seed=smoke8_a))
 $(eval $(call mcq_regress_test,smoke,top32,+seed=smoke_a))
 $(eval $(call mcq_regress_test,sim_speed,top32,+seed=sim_speed +cycles=4000))

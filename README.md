@@ -39,7 +39,7 @@ covers each finding, is in `doc/design_review.rst`. Software uses
 ## Features
 
 What works in this release, each exercised by the unit benches and the
-top-level tests of `make test` (8-port and 32-port builds):
+top-level tests of `make test` and `make regress` (8-port and 32-port builds):
 
 - Unicast and multicast switching on all 32 ports in eight classes, with the
   header and payload passed unchanged. A multicast cell is copied to every
@@ -107,26 +107,28 @@ top-level tests of `make test` (8-port and 32-port builds):
 
 ## Build and test
 
-The tools are Verilator 5, slang, Yosys with `read_slang`, Verible, g++ and
-Python 3. The test command is
+The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys,
+Verible, g++ and Python 3. The test command is
 
 ```
-make lint test elab mutants
+make lint test elab coverage mutants formal
 ```
 
 | Target | What it runs |
 | --- | --- |
 | `lint` | Verilator `-Wall` and slang on the shipped 32-port build, at 4 ports, and on the ASAP7 macro path. Waivers with their reasons are in `rtl/lint/verilator_waivers.vlt`. |
-| `test` | every unit bench in `dv/unit/*/test.mk` and every top-level test in `dv/top/test.mk`, with assertions on and fixed seeds |
+| `test` | every unit bench in `dv/unit/*/test.mk` and every top-level test of `dv/top/test.mk` declared with `mcq_top_test`, with assertions on and fixed seeds. At 32 ports these are the specification's corner cases at full size (`overload_all_to_one32`, `port_disable_full`) and one random mix (`mcast_mix_8c_32p`). |
+| `coverage` | line and branch coverage of the shipped RTL and the hit count of every cover property, read from the data of the `test` runs (below) |
 | `elab` | Yosys reads the design at 16 and 4 ports and fails on a latch, a loop, or an undriven or multiply driven net. `elab-p32` runs the full size. |
-| `mutants` | the deliberate test-bug table in `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/units_in_ci.txt` (common, sched, output, top, csr) |
+| `mutants` | the deliberate test-bug table in `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/units_in_ci.txt` (common, sched, output, top, csr, ingress) |
+| `formal` | SymbiYosys proofs at four ports (`formal/README.rst`) |
+| `regress` | the other top-level tests of the 32-port build (`mcq_regress_test` in `dv/top/test.mk`), outside CI |
 | `perf` | the full-length queue and throughput runs and the latency of every pair, outside CI |
 | `synth` | Yosys synthesis and OpenSTA timing of every unit at 32 ports, RAMs on the ASAP7 macros, outside CI |
-| `formal` | SymbiYosys proofs at four ports (`formal/README.rst`), outside CI |
 
 CI runs `bash .ci/run`, which checks the tools, installs any missing Debian
-package, and runs `make -j$(nproc) test lint elab` and then
-`make -j$(nproc) mutants`. Verilator writes split C++ that is compiled in the
+package, and runs `make -j$(nproc) test lint elab`, then `coverage`,
+`mutants` and `formal`. Verilator writes split C++ that is compiled in the
 job slots of the calling make, every model configuration is built once for
 all its tests, and Verilator's run-time library is compiled once and linked
 into every model. The mutant stage reruns its catching tests on the models
@@ -134,6 +136,77 @@ that `make test` built and compiles the mutated copies in the same job slots.
 A test that fails because of a known design problem is listed in
 `dv/known_failing.txt`. It still runs and is reported, and it does not fail
 the target.
+
+The bound checkers hold their assertions off until they have seen their
+reset asserted at a clock edge, so nothing fires on the random state of the
+first cycles, and every testbench fails on the first assertion that fires.
+
+### Coverage
+
+The models of `make test` are built with Verilator's line and user coverage
+(`COVERAGE=1`, the default, in `dv/coverage/coverage.mk`), and each test
+writes `coverage.dat` into its run folder. `make coverage` reads the data of
+every test and fails when a data file is missing, when line or branch
+coverage of the shipped RTL (`rtl/mcq.f`) is below 90 %, or when a cover
+property of a checker has no count or was never hit. Its report lists the
+ten files with the lowest figures and every cover property with its count,
+and `uncovered.txt` beside it lists every point that was never hit. Every
+exclusion is in `dv/coverage/coverage.vlt` with its reason: the checkers
+and binds, the testbenches and harnesses, and the simulation models of the
+ASAP7 macros. Cover properties are counted in every file, summed over the
+instances of a checker.
+
+Verilator counts a line point for every procedural block and a branch
+point for each arm of an `if`, `case` or conditional operator in procedural
+code. Continuous assignments have no points, so combinational logic written
+with `assign` is not measured, and 23 files of `rtl/mcq.f` (the interfaces,
+the packages, the SECDED encoder and decoder, `mcq_top` and the ASAP7 RAM
+wrappers) have no points at all. The script applies the exclusion file to
+the data as well, so data written before an exclusion was added reads the
+same.
+
+The figures below were taken by `dv/coverage/coverage.py` over the data of
+the 78 top-level tests of the 8-port build and three unit benches
+(`common_fifo`, `ingress_port_p4`, `output_queue_p4`). The 32-port tests
+and the other unit benches were not run on this tree, so `make coverage`
+itself has not been run in full.
+
+| Figure | Target | Measured |
+| --- | --- | --- |
+| Line coverage of the shipped RTL | at least 90 % | 650 of 650 points (100.0 %) |
+| Branch coverage of the shipped RTL | at least 90 % | 909 of 914 points (99.5 %) |
+| Cover properties never hit | none | none of 1 (`front_read_forwarded`, 340 hits) |
+
+The five branches never taken are in `mcq_csr_port_state.sv` (line 112),
+`mcq_admission.sv` (40), `mcq_ingress_buffer_pkg.sv` (59),
+`mcq_ingress_reclaim.sv` (219) and `mcq_match_starter_draw.sv` (36). The
+8-port model built with coverage took 908 CPU seconds, against about 17 CPU
+minutes without it in the last full run of an earlier release.
+`output_queue_p4` took 41 CPU seconds to build with coverage and 31 without,
+and its tests were too short to compare run times, so the slowdown of the
+simulation itself has not been measured.
+
+Three unit-bench models with a C++ main of their own (`common_secded`, the
+`match_engine_*` and the `request_agg_*` benches) do not write coverage data
+and are built without it, so their runs do not count. A mutant copy builds
+without coverage.
+
+### CI time
+
+CI must finish within 30 minutes on 8 cores. `.ci/times.py` schedules the
+recorded CPU seconds of a run on quiet cores, and `--assume` fills the parts
+a run did not record. For this tree we measured the 32-port model's
+Verilator run (433 CPU seconds with coverage), a sample of its C++ (every
+20th file, about 7,600 CPU seconds for all 437), the 8-port model and its 79
+tests of `make test`, all on the loaded shared machine. We assumed the rest
+from the last full run, described below: the unit benches at 72 CPU minutes, the
+32-port lint at 9.7 and the 16-port elaboration at 5.7, and each 32-port
+test at that run's mean of 267 CPU seconds. This gives about 34 minutes on 8
+quiet cores for lint, elab and test. The mutant stage adds about 6 more, and
+the proofs of `make formal` run beside the builds and were not timed, so CI
+does not meet 30 minutes. With the 32-port C++ at the 62 CPU minutes of the last run without
+coverage the same schedule gives about 26 minutes. These are estimates, not
+a run of `.ci/run`.
 
 Every build, test, lint and elaboration step records its CPU seconds, and
 `.ci/run` ends with `.ci/times.py`, which lists them and schedules them on 8
@@ -293,22 +366,22 @@ more CPU time than its C++, so it stays at `-Os`.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
-| Zero-load latency, last beat in to first beat out | at most 80 cycles | 39 to 40 cycles (mean 39.54) over 147 pairs, one in seven, at 32 ports; 38 to 44 over all 1,024 pairs in an older `perf` run whose cells overlapped (Known issues) | `test` (`latency`), `perf` (`latency_all_pairs`) |
+| Zero-load latency, last beat in to first beat out | at most 80 cycles | 39 to 40 cycles (mean 39.54) over 147 pairs, one in seven, at 32 ports; 38 to 44 over all 1,024 pairs in an older `perf` run whose cells overlapped (Known issues) | `regress` (`latency`), `perf` (`latency_all_pairs`) |
 | Mean total queue, uniform Bernoulli unicast, N = 4, 8, 16, 32 at λ = 0.5, 0.8, 0.9, 50,000 slots | at most 5Nλ/(2(1−λ)) and 5 × OQ | met at all 12 points, 0.89 to 1.11 × the OQ model (N = 32: 8.5, 46.8 and 117.2 cells against bounds of 80, 320 and 720), measured before the live holds and the multicast order mechanism were added, N = 32 at λ = 0.9 measured again below | `perf` (`perf_queue_n*`) |
 | Mean total queue, N = 8, λ = 0.9, 50,000 slots on the 8-port build, round-robin and queue-proportional starter | at most 180 and 5 × OQ | 28.83 and 27.89 cells (1.03 and 1.00 × the OQ model fed the same arrivals) | `perf` (`perf_queue_p8_n8_l090`, `perf_queue_p8_n8_l090_qps`) |
 | Mean total queue, N = 4, λ = 0.8 and 0.9, 50,000 slots on the 8-port build, round-robin | at most 40 and 90, and 5 × OQ | 10.11 and 18.13 cells (2.02 and 1.48 × the OQ model) | `perf` (`perf_queue_p8_n4_l080`, `perf_queue_p8_n4_l090`) |
 | Mean total queue, N = 32, λ = 0.9, 50,000 slots, round-robin and queue-proportional starter | at most 720 and 5 × OQ | 113.14 and 115.82 cells (0.90 × the OQ model fed the same arrivals, 125.80 and 127.99) | `perf` (`perf_queue_n32_l090`, `perf_queue_n32_l090_qps`) |
-| Mean total queue, N = 32, λ = 0.9, 2,000 slots, round-robin and queue-proportional starter | at most 720 and 5 × OQ | 115.87 and 117.08 cells (the OQ model fed the same arrivals gives 128.32 and 129.56) | `test` (`perf_queue_n32_l090_short`, `perf_queue_n32_l090_short_qps`) |
+| Mean total queue, N = 32, λ = 0.9, 2,000 slots, round-robin and queue-proportional starter | at most 720 and 5 × OQ | 115.87 and 117.08 cells (the OQ model fed the same arrivals gives 128.32 and 129.56) | `regress` (`perf_queue_n32_l090_short`, `perf_queue_n32_l090_short_qps`) |
 | Mean total queue, N = 8, λ = 0.9, 2,000 slots, round-robin and queue-proportional starter | at most 180 and 5 × OQ | 28.29 and 27.74 cells (OQ model 27.67) | `test`-style runs of `perf_queue` at 8 ports |
 | Delivered throughput, λ = 0.95, 200,000 slots, uniform, diagonal and hot-spot | at least 99.5 %, no lossless drop | 100 % of about 6.08 million cells on each pattern after the drain, no lossless drop, measured before this release's scheduler changes | `perf` (`perf_tput_*`) |
-| Single cells of one input for three outputs | one per matching (2 cycles) | three consecutive matchings in each of 24 trials at 32 ports with either starter (2.00 cycles apart, worst 2.00), the first in the matching that takes reference cells to the same outputs | `test` (`review_three_single_cells`, `review_three_single_cells_qps`) |
+| Single cells of one input for three outputs | one per matching (2 cycles) | three consecutive matchings in each of 24 trials at 32 ports with either starter (2.00 cycles apart, worst 2.00), the first in the matching that takes reference cells to the same outputs | `regress` (`review_three_single_cells`, `review_three_single_cells_qps`) |
 | Multicast share at one saturated output, `MCAST_WEIGHT` 0, 1, 3 | 0, 1/2, 3/4 (doc/interface.rst, Multicast) | 0.0000, 0.5000, 0.7502 | `test` (`mcast_weight`) |
 | Multicast to every port with half the outputs back-pressured, 8 ports | free half served at once | copies to the free half 36 cycles after arrival, unicast to the free half at 99.9 % of its arrival rate | `test` (`mcast_half_blocked`) |
 | Unicast and multicast alternating on one output | near line rate | 0.54 of the line rate at load 0.95, 59.8 % of the offered load delivered (missed, see Known issues) | `test` (`review_mcast_alternate`) |
-| Other outputs while all inputs send to one output whose downstream credits are held at zero | keep their throughput | at worst 98.63 % of offered load (32 ports), 99.71 % (8 ports), no lossless drop, stalled cells drain in order | `test` (`lossless_hotspot_stall`, `lossless_hotspot_stall8`) |
+| Other outputs while all inputs send to one output whose downstream credits are held at zero | keep their throughput | at worst 98.63 % of offered load (32 ports), 99.71 % (8 ports), no lossless drop, stalled cells drain in order | `regress` (`lossless_hotspot_stall`), `test` (`lossless_hotspot_stall8`) |
 | DWRR shares, quanta 1:2:3:4 | configured shares | 0.100, 0.200, 0.300, 0.400 | `test` (`classes`) |
 | Pacing at 25, 100, 200 Gb/s | configured rate | 24.99, 100.02, 200.01 Gb/s | `test` (`pacing`) |
-| Simulation speed of the 32-port model | none | 179 cycles per CPU second at load 0.9 with every checker (104 in the previous release, 430 before multicast), measured on a loaded machine | `test` (`sim_speed`) |
+| Simulation speed of the 32-port model | none | 179 cycles per CPU second at load 0.9 with every checker (104 in the previous release, 430 before multicast), measured on a loaded machine | `regress` (`sim_speed`) |
 
 Unit synthesis, ASAP7 RVT slow corner, 2.353 ns, before layout, with 20 % of
 the period as input and output delay on unit ports. The top is timed unit by
@@ -490,25 +563,35 @@ in `dv/top/README.rst`.
   m054 to m061. The multicast scheduler's rows m044 to m053 are killed by
   `mcast_sched_random_p4` and `mcast_sched_share_w3_p8`. Every unit's share
   is now in CI.
-- CI time: the last run of a clean clone schedules at about 45 minutes on
-  8 quiet cores against the aim of 15 for lint, elab and test, and at about
-  160 minutes on 2 cores against the limit of two hours (`.ci/times.py`,
-  figures above). This is the fourth attempt to bring it down (split C++ and
-  shared models, cheaper scheduler checkers, a cheaper ingress order
-  checker, and `-O0` for the mutant copies and five unit models, which took
-  the mutant stage from 76 to 43 CPU minutes). The 32-port model still costs
-  most of it, 171 CPU minutes of its 306. A 16-port profile puts about two
-  thirds of the simulation in the design itself, so the checkers alone
-  cannot close the gap, and the 32-port profile is still to be taken.
-  Compiling the generated C++ at `-O1` or `-O2` takes longer than at `-Os`,
-  and `-O0` runs the tests about five times slower.
+- CI time: the requirement is 30 minutes on 8 cores for `.ci/run` (lint,
+  elab, test, coverage, formal and mutants). `make test` now runs three
+  tests at 32 ports instead of 22, and `make regress` holds the other 19.
+  Eight 32-port cases with no 8-port form took one in `make test`
+  (`uniform_090_8c8`, `latency8`, `review_three_single_cells8` and its
+  `_qps` form, `review_drain_rule8`, `perf_queue_p8_n8_l080_short` and
+  `perf_tput_p8_*_short`). The 32-port model itself is still built in CI,
+  and it is the long pole. Measured on the loaded shared machine with
+  coverage on, its Verilator run took 433 CPU seconds, and compiling every
+  20th of its 437 C++ files took 17.4 CPU seconds a file, about 127 CPU
+  minutes for the model (against 62 in the last full run without coverage,
+  on an earlier release). The 8-port model took 67 and 841 CPU seconds,
+  against about 17 minutes in the last full run without coverage. The 32-port figure has not been split between
+  coverage and the load, and a 32-port model without coverage was not
+  built. The three 32-port tests were not run on this tree. With the
+  32-port C++ alone near 127 CPU minutes, CI cannot reach 30 minutes on 8
+  cores (CI time, under Build and test). Building the 32-port model without
+  coverage, or moving its three tests to a nightly run, are the next steps.
 - `mutants` run under `run.py` starts each copy's make under `timeout` in a
   process group of its own, so stopping `run.py` leaves those makes running.
 - `make elab` reads the design at 16 and 4 ports. The 32-port run
   (`make elab-p32`) is not part of CI.
-- The bound checkers are not gated until the first reset has acted, so they
-  report failures on the random state of the first two cycles. The top-level
-  testbench counts those and fails only on assertions after the reset.
+- The RAM wrappers have no reset, so their checkers cannot wait for one.
+  They hold off for the first three cycles instead, which covers a reset
+  asserted from the first cycle through the two-stage synchronizer, and a
+  bench that starts later than that with random state would trip them. The
+  round-robin pick's checker has no clock and judges the inputs of each
+  evaluation, and `mcq_reset_sync_chk` checks the synchronizer from the
+  third cycle on, as before.
 - The counter check reads every counter 200 cycles after the traffic and
   reads a counter that differs again after a long wait, so a counter that
   lags its events would pass. No test of the last CI run needed the second
