@@ -10,14 +10,19 @@ module mcq_csr_acc_count_chk #(
     input logic [WIDTH-1:0] count
 );
 
-  // Checker only, never synthesized, so this flag may start from an initial value
+  // Checker only, never synthesized, so these flags may start from initial
+  // values. Behind the reset synchronizer the reset is itself random at the
+  // first edge, so it counts from the second edge on.
+  logic started;
   logic reset_seen;
   logic armed;
 
+  initial started = 1'b0;
   initial reset_seen = 1'b0;
 
   always @(posedge clk) begin
-    if (!rst_n) reset_seen <= 1'b1;
+    started <= 1'b1;
+    if (started && !rst_n) reset_seen <= 1'b1;
   end
 
   assign armed = rst_n && reset_seen;

@@ -28,14 +28,19 @@ module mcq_csr_chk
     input port_mask_t                 flush_any_done
 );
 
-  // Checker only, never synthesized, so this flag may start from an initial value
+  // Checker only, never synthesized, so these flags may start from initial
+  // values. Behind the reset synchronizer the reset is itself random at the
+  // first edge, so it counts from the second edge on.
+  logic started;
   logic csr_reset_seen;
   logic csr_armed;
 
+  initial started = 1'b0;
   initial csr_reset_seen = 1'b0;
 
   always @(posedge clk) begin
-    if (!csr_rst_n) csr_reset_seen <= 1'b1;
+    started <= 1'b1;
+    if (started && !csr_rst_n) csr_reset_seen <= 1'b1;
   end
 
   assign csr_armed = csr_rst_n && csr_reset_seen;
@@ -45,7 +50,7 @@ module mcq_csr_chk
   initial core_reset_seen = 1'b0;
 
   always @(posedge clk) begin
-    if (!core_rst_n) core_reset_seen <= 1'b1;
+    if (started && !core_rst_n) core_reset_seen <= 1'b1;
   end
 
   // Slave side
