@@ -138,8 +138,12 @@ A test that fails because of a known design problem is listed in
 the target.
 
 The bound checkers hold their assertions off until they have seen their
-reset asserted at a clock edge, so nothing fires on the random state of the
-first cycles, and every testbench fails on the first assertion that fires.
+reset asserted at a clock edge, counting from the second edge because the
+synchronized reset is itself random at the first. Nothing fires on the
+random state of the first cycles, and every testbench fails on the first
+assertion that fires. A full flag that never rises in `mcq_fifo`, planted in
+a copy of the tree, failed `common_fifo` on `flags_match_count` at time 2105
+both before and after this change.
 
 ### Coverage
 
