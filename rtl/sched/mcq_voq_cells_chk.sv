@@ -19,6 +19,23 @@ module mcq_voq_cells_chk
     input issue_in_t   [NUM_PORTS-1:0] issue_by_input
 );
 
+  // Checker only, never synthesized, so these flags may start from initial
+  // values. Behind the reset synchronizer the reset is itself random at the
+  // first edge, so it counts from the second edge on.
+  logic started;
+  logic reset_seen;
+  logic armed;
+
+  initial started = 1'b0;
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+    if (started && !rst_n) reset_seen <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen;
+
   typedef logic [IB_COUNT_W-1:0] cells_t;
 
   typedef struct packed {
@@ -88,7 +105,7 @@ module mcq_voq_cells_chk
   end
 
   issue_takes_counted_cell :
-  assert property (@(posedge clk) disable iff (!rst_n) !overdrawn.found)
+  assert property (@(posedge clk) disable iff (!armed) !overdrawn.found)
   else
     $error(
         "mcq_request_agg: input %0d matched VOQ %0d (output %0d class %0d) with no cell counted",
