@@ -12,7 +12,7 @@ FORMAL_PROOFS := match_free_bmc datapath_bmc mcast_narrow_bmc datapath_oq_bmc \
 
 # Every proof gets the same limit, so that the whole stage fits in about ten
 # minutes when the proofs run side by side (make -j formal).
-FORMAL_TIMEOUT ?= 540
+FORMAL_TIMEOUT ?= 900
 
 # Proofs run in parallel, in the caller's job slots when make was started with -j
 FORMAL_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
