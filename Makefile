@@ -325,6 +325,8 @@ synth:
 else
 include syn/synth.mk
 endif
+-include syn/pnr.mk
+-include syn/gate.mk
 
 .PHONY: clean
 clean:

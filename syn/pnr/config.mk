@@ -1,0 +1,51 @@
+# OpenROAD flow on ASAP7 for one unit, chosen with PNR_UNIT at PNR_PORTS.
+# Included by the flow's Makefile through DESIGN_CONFIG (syn/pnr.mk).
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)_syn
+export DESIGN_NICKNAME = $(PNR_UNIT)
+
+# Same sources as unit synthesis: every RTL file but checkers and the top
+export VERILOG_FILES = $(filter-out %_chk.sv %_bind.sv %/rtl/top/mcq_top.sv, \
+	$(sort $(wildcard $(PNR_REPO)/rtl/*/*.sv))) $(PNR_REPO)/syn/$(PNR_UNIT)_syn.sv
+export VERILOG_DEFINES = -D MCQ_NUM_PORTS=$(PNR_PORTS) -D MCQ_ASAP7_MACROS
+export SYNTH_HDL_FRONTEND = slang
+# The 32-port scheduler loops unroll past slang's default limit
+export SYNTH_SLANG_ARGS = --unroll-limit=200000
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+export SDC_FILE = $(PNR_REPO)/syn/pnr/constraint.sdc
+
+# Every RAM shape the wrappers can pick (rtl/common/mcq_ram_asap7_pkg.sv)
+PNR_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 \
+	fakeram7_256x34 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Setup at the slow corner, hold at both. The macros have one Liberty file,
+# which both corners read.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Units bounded by their pins: the ingress port has two beat buses, and the
+# crossbar two planes of beats in and out at every port
+PNR_UTILIZATION_mcq_ingress_port = 30
+PNR_UTILIZATION_mcq_crossbar = 25
+export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
+# Pins one track apart, because the beat buses set the die size of the
+# small units
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Floorplan repair times data pins only, because the reset net has no
+# buffer tree before placement
+export PRE_FLOORPLAN_TCL = $(PNR_REPO)/syn/pnr/reset_exclude.tcl
+export POST_FLOORPLAN_TCL = $(PNR_REPO)/syn/pnr/reset_include.tcl
+
+export POST_FINAL_REPORT_TCL = $(PNR_REPO)/syn/pnr/signoff.tcl
