@@ -1,7 +1,6 @@
 # Clock and boundary constraints of one unit, in ps. The unit is the design
 # name less its _syn suffix, and the link tables follow syn/README.rst.
 
-set unit [regsub {_syn$} [current_design] {}]
 set clk_period 2353
 set period $clk_period
 
@@ -10,15 +9,12 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Link budget
 #
 # A link between two units is the driver's share, a wire allowance and the
-# receiver's share. The unit pins see the clock without its tree, while the
-# flops inside see it after their own tree, and every unit's tree hangs off
-# one balanced clock at the top. So a pin is timed as if the flop on the far
-# side had a tree of its own: at most 150 ps for setup and at least 100 ps
-# for hold. A registered output must leave within the late tree and 150 ps,
-# and may change no earlier than the early tree, and a registered input
-# arrives after the late tree, 150 ps and the wire.
-set tree 150
-set early_tree 100
+# receiver's share. Every unit's tree hangs off one balanced clock at the
+# top, so the flop on the far side of a pin sees the clock when the unit's
+# own flops do. The pin delays are therefore taken from the clock at one flop
+# of the unit (the first clock pin in name order), which is the ideal clock
+# before the tree is built and that flop's insertion delay at each corner
+# after. The unit's own skew against that flop is timed like any other.
 set wire 235
 set registered 150
 # Links whose far side is not listed keep the synthesis budget of 20 % of
@@ -32,10 +28,11 @@ set registered_links {
   lookup_queue* verdict_* rx_*
   commit_* no_buffer inc_* readout_beat* head_addr* head_fanout* order_*
   advance_* claim_* remove_* issue_*
-  hold_* early_uc_* early_valid late_valid late_*_free
-  xbar_beat* beat_* cell_poison bp* flush_done*
+  hold hold_* early_uc_* early_valid late_valid late_*_free
+  req_class* req_level* req_count*
+  xbar_beat* beat_* cell_poison bp* flush_done* flush_*_done*
   tx_* cfg_* port_up* flush_request* events_*
-  paddr* psel penable pwrite pwdata* pready prdata* pslverr irq*
+  paddr* psel penable pwrite pwdata* pstrb* pprot* pready prdata* pslverr irq*
 }
 
 # Links with logic on both sides: driver share and receiver share
@@ -45,6 +42,7 @@ set shared_links {
   cell_avail*  {351 729}
   read_ready   {180 919}
   read_valid   {290 481}
+  read_class*  {290 481}
   head_valid*  {166 258}
   free_*       {1143 0}
 }
@@ -67,35 +65,44 @@ set static_inputs [get_ports -quiet port_id*]
 
 # Maximum delays, from the unlisted default down to the listed links
 set inputs [delete_from_list [all_inputs] [concat $clk_port $static_inputs]]
-set_input_delay -max [expr {$tree + $unlisted + $wire}] -clock clk $inputs
-set_output_delay -max [expr {$unlisted + $wire}] -clock clk [all_outputs]
+set reference {}
+set clock_pins {}
+foreach pin [get_pins -quiet -of_objects [all_registers] -filter "is_clock==1"] {
+  lappend clock_pins [get_full_name $pin]
+}
+if {[llength $clock_pins] > 0} {
+  set reference [list -reference_pin [get_pins [lindex [lsort $clock_pins] 0]]]
+}
+
+set_input_delay -max [expr {$unlisted + $wire}] -clock clk {*}$reference $inputs
+set_output_delay -max [expr {$unlisted + $wire}] -clock clk {*}$reference [all_outputs]
 
 set registered_inputs [concat [link_ports input $registered_links] $resets]
 if {[llength $registered_inputs] > 0} {
-  set_input_delay -max [expr {$tree + $registered + $wire}] -clock clk $registered_inputs
+  set_input_delay -max [expr {$registered + $wire}] -clock clk {*}$reference $registered_inputs
 }
 set registered_outputs [link_ports output $registered_links]
 if {[llength $registered_outputs] > 0} {
-  set_output_delay -max [expr {$period - $tree - $registered}] -clock clk $registered_outputs
+  set_output_delay -max [expr {$period - $registered}] -clock clk {*}$reference $registered_outputs
 }
 
 foreach {pattern shares} $shared_links {
   lassign $shares driver receiver
   set shared_inputs [link_ports input [list $pattern]]
   if {[llength $shared_inputs] > 0} {
-    set_input_delay -max [expr {$tree + $driver + $wire}] -clock clk $shared_inputs
+    set_input_delay -max [expr {$driver + $wire}] -clock clk {*}$reference $shared_inputs
   }
   set shared_outputs [link_ports output [list $pattern]]
   if {[llength $shared_outputs] > 0} {
-    set_output_delay -max [expr {$receiver + $wire}] -clock clk $shared_outputs
+    set_output_delay -max [expr {$receiver + $wire}] -clock clk {*}$reference $shared_outputs
   }
 }
 
-# Minimum delays. An input may change as soon as the early tree has passed,
-# which takes the driver's clock-to-output and logic as zero, and an output
-# must hold until then.
-set_input_delay -min $early_tree -clock clk $inputs
-set_output_delay -min [expr {-$early_tree}] -clock clk [all_outputs]
+# Minimum delays. An input may change at the far flop's clock edge, which
+# takes the driver's clock-to-output and logic as zero, and an output must
+# hold until that edge.
+set_input_delay -min 0 -clock clk {*}$reference $inputs
+set_output_delay -min 0 -clock clk {*}$reference [all_outputs]
 
 # port_id is tied to a constant at every per-port instance, so no path
 # starts at it
