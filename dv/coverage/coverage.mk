@@ -6,7 +6,10 @@
 COVERAGE ?= $(if $(filter file,$(origin VERILATOR_RUNTIME)),1,0)
 COVERAGE_VLT := dv/coverage/coverage.vlt
 COVERAGE_FLAGS := --coverage-line --coverage-user $(COVERAGE_VLT)
-model_coverage = $(and $(filter 1,$(COVERAGE)),$(or $(filter main,$(call model_kind,$(1))),$(filter mcq_top,$($(1)_TOP))))
+# The 32-port model is built without coverage: its C++ takes about twice the
+# CPU time with it, and the 8-port model runs the same RTL.
+COVERAGE_SKIP_BUILDS := top32
+model_coverage = $(and $(filter 1,$(COVERAGE)),$(if $(filter $(COVERAGE_SKIP_BUILDS),$(call test_build,$(1))),,$(or $(filter main,$(call model_kind,$(1))),$(filter mcq_top,$($(1)_TOP)))))
 
 # Figures over the tests of make test, read from the data their runs wrote.
 # Tests whose results are missing or older than their model run first. A test
