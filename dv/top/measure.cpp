@@ -48,34 +48,63 @@ void measure_zero_load(Env& env, const std::vector<int>& ports, int samples, Lat
 }
 
 QueueMeter::QueueMeter(Env& env, const LatencyTable& zero_load, uint64_t window_start, uint64_t window_end)
-    : env_(env), zero_load_(zero_load), start_(window_start), end_(window_end), oq_(env.ports, 4.352) {
+    : env_(env), zero_load_(zero_load), start_(window_start), end_(window_end), oq_(env.ports, 4.352),
+      outstanding_(static_cast<size_t>(env.ports) * env.ports), by_input_(env.ports) {
     for (int p = 0; p < env.ports; ++p) oq_.set_cell_time(p, env.slot(p));
 
     // The OQ model sees every arrival so that its queues are right when the window opens
     env.scoreboard.on_expect = [this](const Expected& cell) {
-        const uint64_t id = oq_next_id_++;
-        if (in_window(cell.arrival)) oq_window_.insert(id);
-        oq_.arrive(cell.dest, cell.cls, static_cast<double>(cell.arrival), id);
+        int& queued = outstanding_[static_cast<size_t>(cell.src) * env_.ports + cell.dest];
+        if (in_window(cell.arrival) && !cell.mcast) {
+            oq_window_.insert(cell.key);
+            CellWait& wait = waits_[cell.key];
+            wait.src = cell.src;
+            wait.behind = queued > 0;
+        }
+        if (!cell.mcast) ++queued;
+        oq_.arrive(cell.dest, cell.cls, static_cast<double>(cell.arrival), cell.key);
     };
     env.on_make = [this](const Cell& cell) {
         if (in_window(cell.gen_cycle)) ++offered_;
     };
     env.scoreboard.on_delivered = [this](const Expected& cell, uint64_t first) {
+        if (!cell.mcast) --outstanding_[static_cast<size_t>(cell.src) * env_.ports + cell.dest];
         if (in_window(cell.gen_cycle)) {
             ++delivered_;
             if (first < end_) ++delivered_in_window_;
         }
         if (!in_window(cell.arrival)) return;
         const double latency = static_cast<double>(first - cell.arrival);
-        design_wait_ += latency - zero_load_.at(cell.src, cell.dest).mean();
+        const double wait = latency - zero_load_.at(cell.src, cell.dest).mean();
+        design_wait_ += wait;
         ++window_cells_;
+        auto it = waits_.find(cell.key);
+        if (it == waits_.end()) return;
+        it->second.design = wait;
+        settle(cell.key, it->second);
     };
     env.on_cycle.push_back([this] {
         oq_.advance(static_cast<double>(env_.cycle));
-        for (const auto& d : oq_.departures())
-            if (oq_window_.erase(d.id)) oq_wait_ += d.departure - d.arrival;
+        for (const auto& d : oq_.departures()) {
+            if (!oq_window_.erase(d.id)) continue;
+            oq_wait_ += d.departure - d.arrival;
+            auto it = waits_.find(d.id);
+            if (it == waits_.end()) continue;
+            it->second.oq = d.departure - d.arrival;
+            settle(d.id, it->second);
+        }
         oq_.departures().clear();
     });
+}
+
+void QueueMeter::settle(uint64_t key, CellWait& wait) {
+    if (++wait.seen < 2) return;
+    for (WaitSplit* split : {wait.behind ? &behind_ : &alone_, &by_input_[wait.src]}) {
+        ++split->cells;
+        split->design += wait.design;
+        split->oq += wait.oq;
+    }
+    waits_.erase(key);
 }
 
 QueueMeter::~QueueMeter() {

@@ -2,6 +2,7 @@
 #pragma once
 
 #include <cstdint>
+#include <unordered_map>
 #include <unordered_set>
 #include <vector>
 
@@ -34,6 +35,13 @@ private:
 // Zero-load latency of every pair among the ports, from permutation rounds at random phases
 void measure_zero_load(Env& env, const std::vector<int>& ports, int samples, LatencyTable& table);
 
+// Waits of the window's cells in the design and in the OQ model, summed by group
+struct WaitSplit {
+    uint64_t cells = 0;
+    double design = 0.0;
+    double oq = 0.0;
+};
+
 // Waiting times of the design and of the output-queued model over one window
 class QueueMeter {
 public:
@@ -48,6 +56,12 @@ public:
     uint64_t window_cells() const { return window_cells_; }
     double window() const { return static_cast<double>(end_ - start_); }
     bool oq_empty() const { return oq_.empty(); }
+
+    // Cells that arrived with an older cell of their VOQ still undelivered,
+    // the others, and every cell by input
+    const WaitSplit& behind() const { return behind_; }
+    const WaitSplit& alone() const { return alone_; }
+    const std::vector<WaitSplit>& by_input() const { return by_input_; }
 
 private:
     bool in_window(uint64_t t) const { return t >= start_ && t < end_; }
@@ -64,7 +78,21 @@ private:
     uint64_t delivered_ = 0;
     uint64_t delivered_in_window_ = 0;
     uint64_t window_cells_ = 0;
-    uint64_t oq_next_id_ = 0;
+
+    struct CellWait {
+        int src = 0;
+        bool behind = false;
+        int seen = 0;
+        double design = 0.0;
+        double oq = 0.0;
+    };
+    void settle(uint64_t key, CellWait& wait);
+
+    std::vector<int> outstanding_;
+    std::unordered_map<uint64_t, CellWait> waits_;
+    WaitSplit behind_;
+    WaitSplit alone_;
+    std::vector<WaitSplit> by_input_;
 };
 
 }  // namespace mcq

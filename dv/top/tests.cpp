@@ -857,15 +857,83 @@ void test_deep_voq(Env& env, const TestArgs& args) {
     report_cells(env);
 }
 
-void configure_perf(Env& env, int active) {
+// Active ports and their setup for the performance runs
+struct PerfSetup {
+    std::vector<int> ports;
+    std::vector<double> dest_weight;
+    int classes = 1;
+};
+
+std::vector<int> parse_list(const std::string& text) {
+    std::vector<int> list;
+    std::stringstream stream(text);
+    std::string item;
+    while (std::getline(stream, item, ':'))
+        if (!item.empty()) list.push_back(static_cast<int>(std::strtol(item.c_str(), nullptr, 0)));
+    return list;
+}
+
+uint32_t rate_inc_of(int gbps) {
+    switch (gbps) {
+        case 25: return reg::kRate25;
+        case 100: return reg::kRate100;
+        case 200: return reg::kRate200;
+        default: return static_cast<uint32_t>(std::lround(gbps / 0.01328125));
+    }
+}
+
+// +ports_list names the active ports (the rest stay disabled), or +ports takes
+// the first N. +rates gives each active port in turn a rate in Gb/s, and
+// +classes=8 enables every class with the lower four lossless.
+PerfSetup configure_perf(Env& env, const TestArgs& args, int active) {
+    PerfSetup setup;
+    const std::string list = args.text("ports_list", "");
+    setup.ports = list.empty() ? first_ports(active) : parse_list(list);
+    std::vector<int> sorted = setup.ports;
+    std::sort(sorted.begin(), sorted.end());
+    if (setup.ports.empty() || std::adjacent_find(sorted.begin(), sorted.end()) != sorted.end() ||
+        sorted.front() < 0 || sorted.back() >= env.ports)
+        throw TestFailure("+ports_list must name distinct ports below " + std::to_string(env.ports));
+
     SwitchConfig& config = env.config;
-    config.class_enable = 0x01;
-    config.classes[0].lossless = true;
-    config.classes[0].ll_credits = 1000;
+    setup.classes = static_cast<int>(args.number("classes", 1));
+    if (setup.classes == 1) {
+        config.class_enable = 0x01;
+        config.classes[0].lossless = true;
+        config.classes[0].ll_credits = 1000;
+    } else if (setup.classes == kNumClasses) {
+        config.class_enable = 0xFF;
+        for (int c = 0; c < kNumClasses; ++c) {
+            config.classes[c].lossless = c < 4;
+            config.classes[c].ll_credits = 120;
+        }
+    } else {
+        throw TestFailure("+classes must be 1 or 8");
+    }
+    config.iter_budget = static_cast<int>(args.number("budget", 4));
+    if (config.iter_budget < 1 || config.iter_budget > 4) throw TestFailure("+budget must be 1 to 4");
+    std::printf("INFO ports %zu (%s), classes %d, iteration budget %d\n", setup.ports.size(),
+                list.empty() ? "the first ports" : list.c_str(), setup.classes, config.iter_budget);
+
     set_rates(env, reg::kRate200);
+    const std::vector<int> rates = parse_list(args.text("rates", ""));
+    if (!rates.empty()) {
+        // Each output is sent its share of every input's cells in proportion to
+        // its own rate, so every port carries the load at its own rate
+        for (size_t i = 0; i < setup.ports.size(); ++i) {
+            const int gbps = rates[i % rates.size()];
+            if (gbps < 25 || gbps > 200) throw TestFailure("+rates must be 25 to 200 Gb/s");
+            config.ports[setup.ports[i]].rate_inc = rate_inc_of(gbps);
+            setup.dest_weight.push_back(gbps);
+            std::printf("INFO port %d at %d Gb/s (RATE_INC %u)\n", setup.ports[i], gbps,
+                        config.ports[setup.ports[i]].rate_inc);
+        }
+    }
+
     randomize_links(env, 0.0, 0.0, 0);
     for (auto& d : env.down) d.credit_delay_max = 8;
-    bring_up(env, first_ports(active));
+    bring_up(env, setup.ports);
+    return setup;
 }
 
 struct PerfResult {
@@ -876,17 +944,19 @@ struct PerfResult {
     uint64_t delivered_window_end;
 };
 
-PerfResult perf_run(Env& env, int active, double load, Pattern pattern, uint64_t slots, uint64_t warmup_slots,
-                    uint64_t drain_slots, int zero_samples) {
+// Slots are counted at the fastest active port
+PerfResult perf_run(Env& env, const PerfSetup& setup, double load, Pattern pattern, uint64_t slots,
+                    uint64_t warmup_slots, uint64_t drain_slots, int zero_samples) {
     LatencyTable zero(env.ports);
-    const std::vector<int> ports = first_ports(active);
+    const std::vector<int>& ports = setup.ports;
     measure_zero_load(env, ports, zero_samples, zero);
     const PairLatency all = zero.overall();
     std::printf("MEASURE zero-load (permutations, %d samples per pair): min %llu mean %.2f max %llu cycles\n",
                 zero_samples, static_cast<unsigned long long>(all.min), all.mean(),
                 static_cast<unsigned long long>(all.max));
 
-    const double slot = env.slot(0);
+    double slot = env.slot(ports[0]);
+    for (int p : ports) slot = std::min(slot, env.slot(p));
     const uint64_t start = env.cycle + 16;
     const uint64_t window_start = start + static_cast<uint64_t>(warmup_slots * slot);
     const uint64_t window_end = window_start + static_cast<uint64_t>(slots * slot);
@@ -896,6 +966,8 @@ PerfResult perf_run(Env& env, int active, double load, Pattern pattern, uint64_t
     spec.load = load;
     spec.pattern = pattern;
     spec.ports = ports;
+    spec.dest_weight = setup.dest_weight;
+    if (setup.classes == kNumClasses) spec.class_weight.fill(1.0);
     spec.start = start;
     spec.stop = window_end;
     env.start_traffic(spec);
@@ -906,8 +978,9 @@ PerfResult perf_run(Env& env, int active, double load, Pattern pattern, uint64_t
     env.run(window_end - env.cycle);
     const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - wall).count();
     const double cpu_seconds = static_cast<double>(std::clock() - cpu) / CLOCKS_PER_SEC;
-    std::printf("MEASURE simulation speed %.0f cycles per second, %.0f per CPU second (%d active ports of %d, load %.2f)\n",
-                (env.cycle - first_cycle) / seconds, (env.cycle - first_cycle) / cpu_seconds, active, env.ports, load);
+    std::printf("MEASURE simulation speed %.0f cycles per second, %.0f per CPU second (%zu active ports of %d, load %.2f)\n",
+                (env.cycle - first_cycle) / seconds, (env.cycle - first_cycle) / cpu_seconds, ports.size(), env.ports,
+                load);
 
     PerfResult result{};
     result.delivered_window_end = meter.delivered_in_window();
@@ -919,18 +992,32 @@ PerfResult perf_run(Env& env, int active, double load, Pattern pattern, uint64_t
     result.design_queue = meter.design_queue();
     result.oq_queue = meter.oq_queue();
     result.offered = meter.offered();
+    for (const WaitSplit* split : {&meter.behind(), &meter.alone()})
+        std::printf("MEASURE cells arriving %s: %llu, mean wait %.2f cycles, OQ model %.2f cycles\n",
+                    split == &meter.behind() ? "behind an undelivered cell of their VOQ" : "at a VOQ with none undelivered",
+                    static_cast<unsigned long long>(split->cells), split->cells ? split->design / split->cells : 0.0,
+                    split->cells ? split->oq / split->cells : 0.0);
+    for (int p : ports) {
+        const WaitSplit& split = meter.by_input()[p];
+        std::printf("MEASURE input %d: %llu cells, mean wait %.2f cycles, OQ model %.2f cycles\n", p,
+                    static_cast<unsigned long long>(split.cells), split.cells ? split.design / split.cells : 0.0,
+                    split.cells ? split.oq / split.cells : 0.0);
+    }
     std::printf("INFO window %llu cycles, %llu cells arrived in it\n", static_cast<unsigned long long>(window_end - window_start),
                 static_cast<unsigned long long>(meter.window_cells()));
     return result;
 }
 
 void test_perf_queue(Env& env, const TestArgs& args) {
-    const int active = static_cast<int>(args.number("ports", static_cast<uint64_t>(env.ports)));
+    const int requested = static_cast<int>(args.number("ports", static_cast<uint64_t>(env.ports)));
     const double load = args.real("load", 0.8);
     const uint64_t slots = args.number("slots", 5000);
     const uint64_t warmup = args.number("warmup", slots / 10 + 200);
-    configure_perf(env, active);
-    const PerfResult r = perf_run(env, active, load, Pattern::uniform, slots, warmup, 1000,
+    const PerfSetup setup = configure_perf(env, args, requested);
+    if (setup.classes != 1 || !setup.dest_weight.empty())
+        throw TestFailure("the queue target is defined for one class at one rate");
+    const int active = static_cast<int>(setup.ports.size());
+    const PerfResult r = perf_run(env, setup, load, Pattern::uniform, slots, warmup, 1000,
                                   static_cast<int>(args.number("zero_samples", 2)));
     const double bound = 5.0 * active * load / (2.0 * (1.0 - load));
     std::printf("MEASURE %s: N %d load %.2f slots %llu mean total queue %.2f cells, OQ model %.2f cells, bound %.2f, ratio %.2f\n",
@@ -941,13 +1028,16 @@ void test_perf_queue(Env& env, const TestArgs& args) {
 }
 
 void test_perf_tput(Env& env, const TestArgs& args) {
-    const int active = static_cast<int>(args.number("ports", static_cast<uint64_t>(env.ports)));
+    const int requested = static_cast<int>(args.number("ports", static_cast<uint64_t>(env.ports)));
     const double load = args.real("load", 0.95);
     const uint64_t slots = args.number("slots", 5000);
     const std::string name = args.text("pattern", "uniform");
     const Pattern pattern = name == "diagonal" ? Pattern::diagonal : name == "hotspot" ? Pattern::hotspot : Pattern::uniform;
-    configure_perf(env, active);
-    const PerfResult r = perf_run(env, active, load, pattern, slots, args.number("warmup", 200),
+    const PerfSetup setup = configure_perf(env, args, requested);
+    if (pattern != Pattern::uniform && !setup.dest_weight.empty())
+        throw TestFailure("mixed rates are sent uniformly weighted by rate only");
+    const int active = static_cast<int>(setup.ports.size());
+    const PerfResult r = perf_run(env, setup, load, pattern, slots, args.number("warmup", 200),
                                   args.number("drain_slots", 500), 1);
     const double ratio = r.offered ? static_cast<double>(r.delivered_bound) / r.offered : 0.0;
     const double naive = r.offered ? static_cast<double>(r.delivered_window_end) / r.offered : 0.0;
@@ -967,7 +1057,7 @@ void test_perf_tput(Env& env, const TestArgs& args) {
 
 void test_sim_speed(Env& env, const TestArgs& args) {
     const uint64_t cycles = args.number("cycles", 20000);
-    configure_perf(env, env.ports);
+    configure_perf(env, args, env.ports);
     TrafficSpec spec;
     spec.load = args.real("load", 0.9);
     spec.ports = first_ports(env.ports);
@@ -987,8 +1077,8 @@ void test_sim_speed(Env& env, const TestArgs& args) {
 
 void test_drain_rule(Env& env, const TestArgs& args) {
     const uint64_t slots = args.number("slots", 2480);
-    configure_perf(env, env.ports);
-    const PerfResult r = perf_run(env, env.ports, 0.95, Pattern::uniform, slots, 200, 500, 1);
+    const PerfSetup setup = configure_perf(env, args, env.ports);
+    const PerfResult r = perf_run(env, setup, 0.95, Pattern::uniform, slots, 200, 500, 1);
     const double ratio = static_cast<double>(r.delivered_bound) / r.offered;
     const double naive = static_cast<double>(r.delivered_window_end) / r.offered;
     std::printf("MEASURE review_drain_rule: %llu slots, delivered after the drain %.4f%%, counted at the window end %.4f%%\n",

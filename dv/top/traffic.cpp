@@ -23,12 +23,26 @@ Traffic::Traffic(const TrafficSpec& spec, const std::vector<double>& slot, uint6
         sum += spec_.class_weight[c];
         class_cdf_[c] = sum / total;
     }
+
+    double weights = 0.0;
+    for (double w : spec_.dest_weight) weights += w;
+    double running = 0.0;
+    for (double w : spec_.dest_weight) {
+        running += w;
+        dest_cdf_.push_back(running / weights);
+    }
 }
 
 int Traffic::pick_dest(size_t position) {
     const size_t n = spec_.ports.size();
     switch (spec_.pattern) {
         case Pattern::uniform:
+            if (!dest_cdf_.empty()) {
+                const double draw = rng_.uniform();
+                size_t pick = 0;
+                while (pick + 1 < n && draw >= dest_cdf_[pick]) ++pick;
+                return spec_.ports[pick];
+            }
             return spec_.ports[rng_.below(static_cast<uint32_t>(n))];
         case Pattern::diagonal:
             // Two thirds to the own position, one third to the next

@@ -19,6 +19,7 @@ struct TrafficSpec {
     double load = 0.5;
     Pattern pattern = Pattern::uniform;
     std::vector<int> ports;                        // active inputs and outputs
+    std::vector<double> dest_weight;               // uniform destinations weighted by position, or even when empty
     std::array<double, kNumClasses> class_weight{1.0};  // header class mix
     double mcast_fraction = 0.0;
     int mcast_class = -1;  // header class of multicast cells, or the class mix
@@ -60,6 +61,7 @@ private:
     MakeCell make_cell_;
     uint64_t generated_ = 0;
     std::array<double, kNumClasses> class_cdf_{};
+    std::vector<double> dest_cdf_;
 };
 
 }  // namespace mcq
