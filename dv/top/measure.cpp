@@ -1,5 +1,7 @@
 #include "measure.h"
 
+#include <iterator>
+
 namespace mcq {
 
 void LatencyTable::add(int src, int dest, uint64_t latency) {
@@ -49,19 +51,28 @@ void measure_zero_load(Env& env, const std::vector<int>& ports, int samples, Lat
 
 QueueMeter::QueueMeter(Env& env, const LatencyTable& zero_load, uint64_t window_start, uint64_t window_end)
     : env_(env), zero_load_(zero_load), start_(window_start), end_(window_end), oq_(env.ports, 4.352),
-      outstanding_(static_cast<size_t>(env.ports) * env.ports), by_input_(env.ports) {
+      outstanding_(static_cast<size_t>(env.ports) * env.ports),
+      last_arrival_(static_cast<size_t>(env.ports) * env.ports),
+      by_input_(env.ports),
+      by_gap_(std::size(kGapEdges) + 1) {
     for (int p = 0; p < env.ports; ++p) oq_.set_cell_time(p, env.slot(p));
 
     // The OQ model sees every arrival so that its queues are right when the window opens
     env.scoreboard.on_expect = [this](const Expected& cell) {
-        int& queued = outstanding_[static_cast<size_t>(cell.src) * env_.ports + cell.dest];
+        const size_t voq = static_cast<size_t>(cell.src) * env_.ports + cell.dest;
+        int& queued = outstanding_[voq];
         if (in_window(cell.arrival) && !cell.mcast) {
             oq_window_.insert(cell.key);
             CellWait& wait = waits_[cell.key];
             wait.src = cell.src;
             wait.behind = queued > 0;
+            const uint64_t gap = cell.arrival - last_arrival_[voq];
+            while (wait.gap < std::size(kGapEdges) && gap >= kGapEdges[wait.gap]) ++wait.gap;
         }
-        if (!cell.mcast) ++queued;
+        if (!cell.mcast) {
+            ++queued;
+            last_arrival_[voq] = cell.arrival;
+        }
         oq_.arrive(cell.dest, cell.cls, static_cast<double>(cell.arrival), cell.key);
     };
     env.on_make = [this](const Cell& cell) {
@@ -103,6 +114,12 @@ void QueueMeter::settle(uint64_t key, CellWait& wait) {
         ++split->cells;
         split->design += wait.design;
         split->oq += wait.oq;
+    }
+    if (wait.behind) {
+        WaitSplit& split = by_gap_[wait.gap];
+        ++split.cells;
+        split.design += wait.design;
+        split.oq += wait.oq;
     }
     waits_.erase(key);
 }

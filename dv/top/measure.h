@@ -63,6 +63,10 @@ public:
     const WaitSplit& alone() const { return alone_; }
     const std::vector<WaitSplit>& by_input() const { return by_input_; }
 
+    // Cells behind an undelivered one, by cycles since the arrival before them
+    static constexpr uint64_t kGapEdges[] = {8, 16, 32, 64};
+    const std::vector<WaitSplit>& by_gap() const { return by_gap_; }
+
 private:
     bool in_window(uint64_t t) const { return t >= start_ && t < end_; }
 
@@ -82,6 +86,7 @@ private:
     struct CellWait {
         int src = 0;
         bool behind = false;
+        size_t gap = 0;
         int seen = 0;
         double design = 0.0;
         double oq = 0.0;
@@ -89,10 +94,12 @@ private:
     void settle(uint64_t key, CellWait& wait);
 
     std::vector<int> outstanding_;
+    std::vector<uint64_t> last_arrival_;
     std::unordered_map<uint64_t, CellWait> waits_;
     WaitSplit behind_;
     WaitSplit alone_;
     std::vector<WaitSplit> by_input_;
+    std::vector<WaitSplit> by_gap_;
 };
 
 }  // namespace mcq

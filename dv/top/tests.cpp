@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <ctime>
+#include <iterator>
 #include <sstream>
 
 #include "env.h"
@@ -997,6 +998,17 @@ PerfResult perf_run(Env& env, const PerfSetup& setup, double load, Pattern patte
                     split == &meter.behind() ? "behind an undelivered cell of their VOQ" : "at a VOQ with none undelivered",
                     static_cast<unsigned long long>(split->cells), split->cells ? split->design / split->cells : 0.0,
                     split->cells ? split->oq / split->cells : 0.0);
+    for (size_t g = 0; g < meter.by_gap().size(); ++g) {
+        const WaitSplit& split = meter.by_gap()[g];
+        const uint64_t low = g ? QueueMeter::kGapEdges[g - 1] : 0;
+        std::printf("MEASURE cells behind, %llu%s cycles after the one before: %llu, mean wait %.2f cycles, OQ model %.2f cycles\n",
+                    static_cast<unsigned long long>(low),
+                    g < std::size(QueueMeter::kGapEdges)
+                        ? (" to " + std::to_string(QueueMeter::kGapEdges[g] - 1)).c_str()
+                        : " or more",
+                    static_cast<unsigned long long>(split.cells), split.cells ? split.design / split.cells : 0.0,
+                    split.cells ? split.oq / split.cells : 0.0);
+    }
     for (int p : ports) {
         const WaitSplit& split = meter.by_input()[p];
         std::printf("MEASURE input %d: %llu cells, mean wait %.2f cycles, OQ model %.2f cycles\n", p,
