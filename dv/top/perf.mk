@@ -72,3 +72,7 @@ $(foreach n,4 8,$(foreach l,50 80 90, \
   $(eval $(call mcq_perf_test,perf_queue_p8_n$(n)_l0$(l)_qps,top8,14400,$(call QUEUE_ARGS,perf_queue_p8_n$(n)_l0$(l)_qps,$(l)) +ports=$(n) +starter=qps))))
 $(foreach p,uniform diagonal hotspot,$(eval $(call mcq_perf_test,perf_tput_p8_$(p),top8,43200,$(call TPUT_ARGS,perf_tput_p8_$(p)) +pattern=$(p))))
 $(eval $(call mcq_perf_test,perf_tput_p8_uniform_qps,top8,43200,$(call TPUT_ARGS,perf_tput_p8_uniform_qps) +starter=qps))
+$(eval $(call mcq_perf_test,perf_tput_p8_classes8,top8,43200,$(call TPUT_ARGS,perf_tput_p8_classes8) +classes=8))
+$(eval $(call mcq_perf_test,perf_tput_p8_budget1,top8,43200,$(call TPUT_ARGS,perf_tput_p8_budget1) +budget=1))
+$(eval $(call mcq_perf_test,perf_tput_p8_rates,top8,43200,$(call TPUT_ARGS,perf_tput_p8_rates) +rates=25:50:100:200))
+$(eval $(call mcq_perf_test,perf_tput_p8_scatter,top8,43200,$(call TPUT_ARGS,perf_tput_p8_scatter) +ports_list=1:2:4:7))
