@@ -320,3 +320,90 @@ that the covering test is not in place yet.
        row and column restart from zero counts and that one snapshot in
        eight is withheld during the flush. Both are known failing because
        the request-aggregation checker fires at the end of a flush.
+
+Review of the rate of a mixed flow
+----------------------------------
+
+Row 19 left an input alternating unicast and multicast cells to one output
+at one pair per 16 cycles, against a target of one pair per four matchings.
+The plan added conditional release: a unicast cell one claim short of its
+barrier, behind a head that still names its output, joins a conditional
+count, and the engine takes it only once an older matching has claimed that
+head. A review of the plan gave rows 23 to 27. A cycle model of one such flow
+through the pipeline (stage offsets, count registers, walker, head pop and
+mask registers) then gave 21 cycles per pair for the rule as planned, against
+16 before, because the head is nearly always claimed in an early allocation,
+which under that rule never unmasks a conditional request. Three further
+changes reach exactly four matchings per pair in the model, with no margin:
+an early claim by a recent older matching also unmasks, the live mask counts
+the older holds against the cells, and the head is hidden only while the
+released cells outnumber the older holds. A second review of the written
+rule gave rows 28 to 30. None of these fixes is in this release, so every
+row below is open, and its tests fail on rate (known issues) or are not yet
+written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 26 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix in the plan
+     - Test or run
+   * - 23
+     - U0, M1 {j}, U2 back to back. U2 is released conditionally on M1's
+       claim. If conditional cells hid the head like released ones, M1 would
+       never be visible for j and the flow would stop.
+     - high
+     - Conditional cells hide the head only once their barrier is reached.
+     - ``review_mixed_sequence`` (fails on rate, in order)
+   * - 24
+     - The queue-proportional starter proposes a conditional pair before the
+       claim, and the cell overtakes M1.
+     - high
+     - The starter masks conditional pairs like every grant step.
+     - ``review_mixed_qps`` (fails on rate, in order)
+   * - 25
+     - The late fill of n claims M1 after the completion load of n+1, where
+       U2 is a conditional request, and n+1 issues with both ends free.
+     - high
+     - A conditional pair unmasked after the completion load gets one more
+       step in the late fill, and maximality counts it from its unmasking.
+     - ``review_mixed_late_claim`` (fails on rate, in order)
+   * - 26
+     - A disable or a quarantine clears the frontier but not a conditional
+       group, the removal advances the claim count, and an empty VOQ is
+       issued after the re-enable.
+     - high
+     - Drain and reclaim clear the group with the frontier.
+     - ``review_mixed_disable``, ``review_mixed_quarantine`` (pass on this
+       release, which has no conditional group)
+   * - 27
+     - A walker step releases a cell conditionally in the cycle the claim
+       lands, and the group turns ordinary without it.
+     - medium
+     - Ordinary or conditional is a level, with same-cycle claims bypassed.
+     - ``review_mixed_walker`` (passes on this release)
+   * - 28
+     - The issue of a conditional cell lands in the cycle its group joins the
+       ordinary count, leaving a phantom cell in the count or wrapping it.
+     - high
+     - One update equation per cycle: the issue takes from the counts before
+       the cycle, and the move adds what is left.
+     - not yet written (request-aggregation unit test of the coincidence)
+   * - 29
+     - A late-fill claim and the removal of the same copy by a disable land
+       in one cycle, and both advance the claim count, so a later unicast
+       cell overtakes a multicast cell after the re-enable. This may also
+       hold for this release, which was not checked.
+     - high
+     - Take the claim's visibility and the removal from one registered
+       port-down signal, and assert that claims never pass enqueues.
+     - not yet written (disable at each cycle offset of the late fill)
+   * - 30
+     - The rate rests on latencies the specification leaves open: a new head
+       one cycle later costs a whole matching per pair.
+     - medium
+     - State the head and release latencies as bounds with assertions.
+     - ``review_mcast_alternate``, ``review_mixed_head_advance``
