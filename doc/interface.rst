@@ -650,40 +650,6 @@ Where requests meet on one resource, the outcome is:
 * A credit returned in the same cycle as a cell is sent in its class is
   counted, so the count moves by zero.
 
-Three formal proofs at four ports cover ordering. The first
-(``make formal-order_bmc``, 12 cycles) covers only the order mechanism of
-one input. It shows that a unicast cell is released to the scheduler only
-after every older multicast cell of its input and class that names its
-output has been claimed or removed for that output, and that from two
-cycles after its enqueue until it is dequeued its output is hidden from
-multicast heads of its class once those claims are in. The second
-(``make formal-datapath_bmc``, 20 cycles) runs one whole input buffer with
-16 cells and 128-bit beats, from the cell stream to the read-out of both
-planes, with unicast cells only. It tags any two cells of one output and
-class and shows that the n-th matching that takes their queue reads out
-exactly the n-th cell admitted to it, on that matching's plane, beat by
-beat at the fixed read-out latency, once, and that an admitted cell becomes
-schedulable. Its 20 cycles reach both cells taken by consecutive matchings
-and the first two beats of the second cell's read-out. Multicast cells, the port flush, the quarantine of a queue
-and aborted cells are outside these two proofs.
-
-The third (``make formal-datapath_oq_bmc``, 25 cycles) continues from the
-read-outs, which it takes to follow the timing the second proves for every
-issued cell. It holds both crossbar planes and one output queue reduced to
-8 cells with 128-bit beats, issues any matchings, unicast or multicast, and
-lets any cell that is not tagged carry poisoned beats. It tags any two cells
-of one input, output and class and shows that each reaches the output queue
-on its issue's plane at the fixed latency, and that the read of its class
-at its place, counted over the unpoisoned cells of that class from every
-input in issue order, sends exactly that cell, once, five cycles later. It
-also shows that a class is offered to the egress exactly while it holds a
-landed cell and that every poisoned cell is dropped and counted. The
-crossbar part of this proof holds for every cycle after reset
-(``make formal-datapath_xbar_kind``, k-induction). The flush of the output
-queue and bit errors in its banks are outside it, so the flush drops are
-checked only in simulation, and the two proofs are joined by the read-out
-timing rather than run as one.
-
 The scheduler starts a matching every two cycles and each takes 14 cycles
 from its snapshot to its issue, so up to seven older matchings are in flight
 when a matching's requests are formed. A matching holds a pair while it has
