@@ -105,7 +105,7 @@ elab`, and then runs `make test`, `make formal`, `make coverage` and
 | `regress` | the other 32-port top-level tests (`mcq_regress_test`), run before a release | no |
 | `perf` | full-length queue and throughput runs and the latency of every pair | no |
 | `synth` | Yosys and OpenSTA timing of every unit at 32 ports on ASAP7 (`syn/README.rst`) | no |
-| `pnr`, `gate` | OpenROAD layout unit by unit, and the gate-level test of the 4-port top in Icarus (`syn/pnr/README.rst`) | no |
+| `pnr`, `gate-sim` | OpenROAD layout unit by unit, and the gate-level test of the 4-port top in Icarus (`syn/pnr/README.rst`) | no |
 
 A test that fails because of a known design problem is listed in
 `dv/known_failing.txt`. It still runs and is reported, and it does not fail
