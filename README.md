@@ -133,8 +133,8 @@ on this RTL unless a row says otherwise.
 | Other outputs while all inputs send to one output held at zero credits, 8 ports | keep their throughput | at worst 99.90 % of their offered load, no lossless drop | `test` (`lossless_hotspot_stall8`) |
 | DWRR shares, quanta 1:2:3:4 | configured shares | 0.100, 0.200, 0.300, 0.400 | `test` (`classes`) |
 | Pacing at 25, 100, 200 Gb/s | configured rate | 24.99, 100.02, 200.01 Gb/s | `test` (`pacing`) |
-| Line coverage of the shipped RTL | at least 90 % | 650 of 650 points (100 %), over the 78 tests of the 8-port build and three unit benches | `coverage` |
-| Branch coverage of the shipped RTL | at least 90 % | 909 of 914 points (99.5 %), over the same runs | `coverage` |
+| Line coverage of the shipped RTL | at least 90 % | 660 of 660 points (100 %) over the 151 test runs that write coverage data; continuous assignments are not measured | `coverage` |
+| Branch coverage of the shipped RTL | at least 90 % | 918 of 922 points (99.6 %) over the same runs | `coverage` |
 | Cover properties of the test plan | every point hit | one point written (`front_read_forwarded`, hit); the test plan's other points are not written (known issues) | `coverage` |
 | Time of `.ci/run`, 8 cores | at most 30 minutes | lint, elab and test alone took 3,230 s (54 minutes) on a clean clone, with other work beside it at a load of about 15 (missed) | `.ci/run` |
 
