@@ -136,7 +136,7 @@ on this RTL unless a row says otherwise.
 | Line coverage of the shipped RTL | at least 90 % | 660 of 660 points (100 %) over the 151 test runs that write coverage data; continuous assignments are not measured | `coverage` |
 | Branch coverage of the shipped RTL | at least 90 % | 918 of 922 points (99.6 %) over the same runs | `coverage` |
 | Cover properties of the test plan | every point hit | one point written (`front_read_forwarded`, hit); the test plan's other points are not written (known issues) | `coverage` |
-| Time of `.ci/run`, 8 cores | at most 30 minutes | lint, elab and test alone took 3,230 s (54 minutes) on a clean clone, with other work beside it at a load of about 15 (missed) | `.ci/run` |
+| Time of `.ci/run`, 8 cores | at most 30 minutes | 70 minutes of wall time on a clean clone with other work beside it (load about 15); `.ci/times.py` schedules its recorded CPU time at about 23 minutes on 8 quiet cores before the proofs, whose 18 entries took about 19 CPU minutes (missed as measured) | `.ci/run` |
 
 Unit synthesis at 32 ports, ASAP7 RVT slow corner, 2.353 ns, before layout,
 with 20 % of the period as input and output delay (`make synth-<unit>`, one
@@ -236,10 +236,11 @@ same bench on the RTL.
   properties, except one in the order unit, so `make coverage` counts only
   that one. Verilator measures no continuous assignment, and three unit
   benches with a C++ main of their own write no coverage data.
-- CI takes longer than 30 minutes on 8 cores. On a clean clone, with other
-  work beside it, lint, elaboration and the tests took 54 minutes before the
-  proofs, coverage and mutants. The 32-port model is still built in CI for
-  its six tests, and its build alone took 28 minutes there.
+- CI has not been shown to finish within 30 minutes on 8 cores. On a clean
+  clone with other work beside it `.ci/run` passed in 70 minutes. From the
+  CPU time it recorded, `.ci/times.py` schedules lint, elab, test and the
+  mutants at about 23 minutes on 8 quiet cores, and the proofs add about 19
+  CPU minutes. The 32-port model is still built in CI for its six tests.
 - The specification gives no latency from a memory error to its log or
   interrupt cause, from a `W1C` write to the clear, or from a lowered
   `PORT_UP_MIN` to the rise of `port_up`, so `ecc_log_clear_same_cycle` and
