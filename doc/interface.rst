@@ -100,8 +100,9 @@ by port number (``rx_data[p]`` is the 512-bit beat of port ``p``).
      - level interrupt
 
 All inputs are sampled and all outputs are driven on the rising edge of
-``clk``. Both reset inputs pass a two-stage synchronizer, so a reset takes
-effect, and ends, two cycles after the pin changes.
+``clk``. Both reset inputs pass a two-stage synchronizer and then one
+register beside each unit, so a reset takes effect, and ends, three cycles
+after the pin changes.
 
 Cell format
 -----------
@@ -209,7 +210,9 @@ Errors and drops
 
 The checks below are made on beat 0 in this order, and the first that fails
 decides. A cell that fails is dropped whole. Its remaining beats are still
-framed, and a framing error among them is counted too.
+framed, and a framing error among them is counted too. A cell that fails
+check 5 or 6 is counted there however soon after beat 0 a framing error ends
+it.
 
 .. list-table::
    :header-rows: 1
@@ -585,8 +588,11 @@ so a back-pressured output never holds up the copies to the others. A cell
 leaves its multicast queue, and the next cell of the queue can be scheduled,
 only once a copy has been scheduled for every output it still names.
 
-An output of the fanout that is down when the cell reaches the head of its
-queue, or that goes down before its copy is scheduled, gets no copy. The
+An output of the fanout whose ``port_up`` is low in any cycle from the
+cell's first beat on the pins to its last gets no copy, even when the port is
+up again by the last beat. Neither does an output that is down when the cell
+reaches the head of its queue, or that goes down before its copy is
+scheduled. The
 missing copy is counted once in ``FLUSH_DROPS`` of the input and class. A
 port that comes up again while the cell waits does not get the copy back.
 This holds for every cell queued when the port is disabled, including those
