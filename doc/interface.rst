@@ -406,7 +406,9 @@ and ``port_up`` has been low for at least ``PORT_UP_MIN`` cycles since it last
 fell (time in reset counts). It falls at once when the port is disabled or
 ``rst_n`` is asserted. ``PORT_UP_MIN`` must be set above the round
 trip of the link, including its SerDes and PCS, so that no cell or credit sent
-before the fall arrives after the rise.
+before the fall arrives after the rise. Until ``port_up`` first falls after
+power-up its low time is undefined, so the first rise can come sooner than
+this rule gives, which is safe because the port has sent nothing before it.
 
 While ``port_up`` is low:
 

@@ -70,8 +70,6 @@ module mcq_csr
   port_mask_t                          flush_any_done;
   port_mask_t  [  NUM_PORTS-1:0]       buffer_done;
   port_mask_t                          oq_done;
-  logic                                core_rst_n_q;
-  logic                                core_reset_start;
 
   port_mask_t  [   ECC_LOGS-1:0]       ecc_log_error;
   ecc_where_t  [   ECC_LOGS-1:0][NUM_PORTS-1:0] ecc_log_where;
@@ -217,17 +215,6 @@ module mcq_csr
       .rsp_error(counters_rsp_error)
   );
 
-  // Port state
-  always_ff @(posedge clk) begin
-    if (!csr_rst_n) begin
-      core_rst_n_q <= 1'b0;
-    end else begin
-      core_rst_n_q <= core_rst_n;
-    end
-  end
-
-  assign core_reset_start = !core_rst_n && core_rst_n_q;
-
   // Flush handshake. Every input buffer and the port's own output queue
   // answer the flush of a port, and their done bits are registered before the
   // 33-input AND.
@@ -259,18 +246,17 @@ module mcq_csr
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_state
     mcq_csr_port_state u_port_state (
-        .clk             (clk),
-        .rst_n           (csr_rst_n),
-        .core_rst_n      (core_rst_n),
-        .core_reset_start(core_reset_start),
-        .enable          (port[p].enable),
-        .up_min          (glb.port_up_min),
-        .flush_all_done  (flush_all_done[p]),
-        .flush_any_done  (flush_any_done[p]),
-        .port_up         (port_up[p]),
-        .port_up_next    (port_up_next[p]),
-        .flush_request   (flush_request[p]),
-        .port_down       (port_down[p])
+        .clk           (clk),
+        .rst_n         (csr_rst_n),
+        .core_rst_n    (core_rst_n),
+        .enable        (port[p].enable),
+        .up_min        (glb.port_up_min),
+        .flush_all_done(flush_all_done[p]),
+        .flush_any_done(flush_any_done[p]),
+        .port_up       (port_up[p]),
+        .port_up_next  (port_up_next[p]),
+        .flush_request (flush_request[p]),
+        .port_down     (port_down[p])
     );
   end
 

@@ -16,6 +16,7 @@ bind mcq_csr mcq_csr_chk u_csr_chk (
     .irq_enable(u_regs.irq_enable),
     .irq       (irq),
     .port          (port),
+    .port_up_min   (glb.port_up_min),
     .port_up       (port_up),
     .port_up_next  (port_up_next),
     .port_down     (port_down),

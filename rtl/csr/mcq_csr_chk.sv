@@ -21,6 +21,7 @@ module mcq_csr_chk
     input logic       irq,
 
     input port_cfg_t  [NUM_PORTS-1:0] port,
+    input logic       [ UP_MIN_W-1:0] port_up_min,
     input port_mask_t                 port_up,
     input port_mask_t                 port_up_next,
     input port_mask_t                 port_down,
@@ -139,6 +140,49 @@ module mcq_csr_chk
         port_down[p]
     ))
     else $error("mcq_csr: port_up of port %0d rose before its disable sequence ended", p);
+
+    // Low time counted here from each fall seen, through both resets. The
+    // state decides the rise two cycles before port_up follows, so the rise is
+    // held against PORT_UP_MIN of that cycle. Before the first fall seen the
+    // low time is undefined, and the check waits for it. The first cycle
+    // shows the power-up value of port_up, so a fall from it does not count.
+    logic        started;
+    logic        up_seen;
+    logic        fall_seen;
+    logic        core_reset_in_low;
+    logic        csr_reset_in_low;
+    int unsigned low_cycles;
+
+    initial started = 1'b0;
+    initial up_seen = 1'b0;
+    initial fall_seen = 1'b0;
+
+    always @(posedge clk) begin
+      started <= 1'b1;
+      up_seen <= started && port_up[p];
+      if (up_seen && !port_up[p]) fall_seen <= 1'b1;
+      if (port_up[p]) begin
+        low_cycles        <= 0;
+        core_reset_in_low <= 1'b0;
+        csr_reset_in_low  <= 1'b0;
+      end else begin
+        if (low_cycles != '1) low_cycles <= low_cycles + 1;
+        if (!core_rst_n) core_reset_in_low <= 1'b1;
+        if (!csr_rst_n) csr_reset_in_low <= 1'b1;
+      end
+    end
+
+    up_after_low_time :
+    assert property (@(posedge clk) fall_seen && !port_up[p] ##1 port_up[p] |-> low_cycles >= $past(
+        port_up_min, 2
+    ))
+    else $error("mcq_csr: port_up of port %0d rose after %0d low cycles", p, low_cycles);
+
+    cover_rise_after_core_reset :
+    cover property (@(posedge clk) fall_seen && core_reset_in_low && !port_up[p] ##1 port_up[p]);
+
+    cover_rise_after_register_reset :
+    cover property (@(posedge clk) fall_seen && csr_reset_in_low && !port_up[p] ##1 port_up[p]);
 
     int unsigned sequence_cycles;
 

@@ -2,11 +2,12 @@
 //
 // A disable lowers port_up at once, waits FLUSH_DRAIN_CYCLES after its fall for
 // matchings in flight to land, then holds the flush request until every unit
-// reports done and waits for the done bits to fall again. port_up rises only from PORT_DOWN,
-// once the port is enabled, the core is out of reset and the port has been down
-// for PORT_UP_MIN cycles. A core reset empties every queue itself, so it
-// abandons the sequence and goes straight to PORT_DOWN. The register reset
-// starts in PORT_DRAIN, so the core is flushed as for a disable.
+// reports done and waits for the done bits to fall again. port_up rises only
+// from PORT_DOWN, once the port is enabled, the core is out of reset and
+// port_up has been low for PORT_UP_MIN cycles since it last fell, resets
+// included. A core reset empties every queue itself, so it abandons the
+// sequence and goes straight to PORT_DOWN. The register reset starts in
+// PORT_DRAIN, so the core is flushed as for a disable.
 module mcq_csr_port_state
   import mcq_pkg::*;
 (
@@ -14,7 +15,6 @@ module mcq_csr_port_state
     input logic rst_n,
 
     input logic                core_rst_n,
-    input logic                core_reset_start,
     input logic                enable,
     input logic [UP_MIN_W-1:0] up_min,
 
@@ -50,6 +50,7 @@ module mcq_csr_port_state
   logic        [UP_MIN_W-1:0] down_cycles;
   logic        [ DRAIN_W-1:0] drain_cycles;
   logic                       may_run;
+  logic                       port_up_d;
   logic                       port_up_q;
 
   assign may_run = enable && core_rst_n;
@@ -98,16 +99,17 @@ module mcq_csr_port_state
     end
   end
 
-  // Low time of port_up. It restarts at each fall and at each core reset and
-  // runs on through the sequence and the reset.
+  // Low time of port_up
+  //
+  // No reset touches the count, because the time in either reset counts as
+  // low time. It holds one while port_up is high and then runs from the
+  // fall, taken from the input of port_up_q, so every way down gives the same
+  // count. It leads the low cycles of port_up by one, because the state
+  // decides the rise a cycle before port_up follows. Before the first fall
+  // after power-up the count is undefined, which can only bring that first
+  // rise earlier.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      down_cycles <= '0;
-    end else if (state == PORT_UP) begin
-      down_cycles <= may_run ? '0 : UP_MIN_W'(1);
-    end else if (state == PORT_DOWN && may_run && down_cycles >= up_min) begin
-      down_cycles <= '0;
-    end else if (core_reset_start) begin
+    if (port_up_d) begin
       down_cycles <= UP_MIN_W'(1);
     end else if (down_cycles != DOWN_CYCLES_MAX) begin
       down_cycles <= down_cycles + 1'b1;
@@ -118,6 +120,8 @@ module mcq_csr_port_state
   // their pins gated by port_up_next. A core reset clears it at once, together
   // with the units, so the two always agree where the units are out of reset.
   // The register reset alone reaches it through the state a cycle later.
+  assign port_up_d = core_rst_n && state[UP_BIT];
+
   always_ff @(posedge clk) begin
     if (!core_rst_n) begin
       port_up_q <= 1'b0;

@@ -1,5 +1,5 @@
 // Unit bench of mcq_csr. +test= picks regs, port_up, irq, counters, reset, flush,
-// ecc_log or all.
+// ecc_log, port_up_resets or all.
 //
 // One monitor keeps a cycle model of the registers, interrupts, port_up and
 // event counts, written from the specification, and checks every cycle's
@@ -116,7 +116,10 @@ module mcq_csr_tb;
   logic              [ NUM_PORTS-1:0] model_up;
   logic              [ NUM_PORTS-1:0] model_up_next;
   logic              [ NUM_PORTS-1:0] prev_up;
-  int unsigned                        model_down           [NUM_PORTS];
+  // Low cycles of port_up up to this one, known once it has fallen
+  int unsigned                        model_low            [NUM_PORTS];
+  logic              [ NUM_PORTS-1:0] model_low_known;
+  logic              [ NUM_PORTS-1:0] model_may_rise;
   port_state_e                        model_state          [NUM_PORTS];
   int unsigned                        model_drain          [NUM_PORTS];
   logic              [ NUM_PORTS-1:0] model_request;
@@ -128,7 +131,6 @@ module mcq_csr_tb;
   // Error logs, in the cycle and in the one before
   ecc_log_t                           model_log            [ECC_LOG_COUNT];
   ecc_log_t                           prev_log             [ECC_LOG_COUNT];
-  logic                               model_core_prev;
   admission_events_t [ NUM_PORTS-1:0] held_admission;
   buffer_events_t    [ NUM_PORTS-1:0] held_buffer;
   oq_events_t        [ NUM_PORTS-1:0] held_oq;
@@ -164,11 +166,20 @@ module mcq_csr_tb;
   int unsigned                        seen_log_fills;
   int unsigned                        seen_log_overflows;
   int unsigned                        seen_log_clear_with_error;
+  int unsigned                        seen_unknown_rise;
+  int unsigned                        seen_rise_checks;
 
   // Flush responders: delay before each unit answers, and whether the input
   // buffers answer at once as the top ties them today
   int unsigned                        answer_delay         [NUM_PORTS]    [NUM_PORTS + 1];
   bit                                 buffers_tied;
+  bit                                 oq_tied;
+
+  // Falls and rises of port_up, and the last transfer completion
+  longint unsigned                    fall_cycle           [NUM_PORTS];
+  longint unsigned                    rise_cycle           [NUM_PORTS];
+  longint unsigned                    completion_cycle;
+  logic              [ NUM_PORTS-1:0] seen_up;
 
   // Reporting
   function automatic void fail(string message);
@@ -444,6 +455,19 @@ module mcq_csr_tb;
     end
   endfunction
 
+  // Low time of port_up, through both resets, from the values of the next
+  // cycle in model_up and those of this cycle in prev_up
+  function automatic void count_low_time();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (model_up[p]) begin
+        model_low[p] = 0;
+      end else begin
+        if (prev_up[p]) model_low_known[p] = 1'b1;
+        if (model_low[p] != '1) model_low[p]++;
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Monitor, at the falling edge, when every input and output of the cycle is settled
 
@@ -460,6 +484,11 @@ module mcq_csr_tb;
       @(negedge clk);
       completing = psel && penable && pready;
       addr_word  = 32'(paddr) & 32'hFFFC;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (cfg.port_up[p] && !seen_up[p]) rise_cycle[p] = cycle;
+        if (!cfg.port_up[p] && seen_up[p]) fall_cycle[p] = cycle;
+      end
+      seen_up = cfg.port_up;
 
       // Nothing is checked before the first register reset has been applied
       begin
@@ -481,6 +510,17 @@ module mcq_csr_tb;
 
         // Outputs of this cycle
         if (monitor_on) begin
+          // Before its first fall the low time is undefined, so a rise that
+          // the rule would not yet give is taken over from the design
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            if (model_may_rise[p] && cfg.port_up_next[p] && !model_up_next[p]) begin
+              model_state[p]    = PORT_UP;
+              model_up_next[p]  = 1'b1;
+              model_disabled[p] = 1'b0;
+              seen_port_rise++;
+              seen_unknown_rise++;
+            end
+          end
           check_cfg();
           if (cfg.port_up !== model_up) begin
             fail($sformatf("port_up 0x%0h, expected 0x%0h", cfg.port_up, model_up));
@@ -506,6 +546,7 @@ module mcq_csr_tb;
         end
         if (completing) begin
           longint unsigned length;
+          completion_cycle = cycle;
           length = cycle - xfer_start + 1;
           info   = decode(addr_word);
           if (info.kind == REG_COUNTER_LOW && !pwrite) begin
@@ -535,8 +576,7 @@ module mcq_csr_tb;
           model_disabled   = '0;
           done_all_q       = '0;
           done_any_q       = '0;
-          model_core_prev  = 1'b0;
-          foreach (model_down[p]) model_down[p] = 0;
+          model_may_rise   = '0;
           foreach (model_state[p]) model_state[p] = PORT_DRAIN;
           foreach (model_drain[p]) model_drain[p] = 0;
           foreach (model_log[n]) model_log[n] = '{valid: 0, overflow: 0, port_number: 0, location: 0};
@@ -544,6 +584,7 @@ module mcq_csr_tb;
           hold_lower = 0;
           hold_upper = 0;
           hold_low   = 0;
+          count_low_time();
         end else begin
           // Interrupts
           overcommit_now = model_overcommit_now();
@@ -567,22 +608,15 @@ module mcq_csr_tb;
           up_min = reg_of(ADDR_PORT_UP_MIN) [15:0];
           for (int p = 0; p < NUM_PORTS; p++) begin
             logic may_run;
-            logic core_start;
             logic rise;
-            may_run    = reg_of(PORT_BASE + PORT_STRIDE * p) [0] && core_rst_n;
-            core_start = !core_rst_n && model_core_prev;
-            rise       = (model_state[p] == PORT_DOWN) && may_run && (model_down[p] >= up_min);
+            may_run = reg_of(PORT_BASE + PORT_STRIDE * p) [0] && core_rst_n;
 
-            // Low time, restarted at each fall and at each core reset
-            if (model_state[p] == PORT_UP) begin
-              model_down[p] = may_run ? 0 : 1;
-            end else if (rise) begin
-              model_down[p] = 0;
-            end else if (core_start) begin
-              model_down[p] = 1;
-            end else if (model_down[p] < 'hFFFF) begin
-              model_down[p]++;
-            end
+            // port_up follows the state a cycle later, so the decision
+            // counts the next cycle as low too. Before the first fall the
+            // low time since the start is only a lower bound.
+            rise = (model_state[p] == PORT_DOWN) && may_run && (model_low[p] + 1 >= up_min);
+            model_may_rise[p] = (model_state[p] == PORT_DOWN) && may_run && !rise &&
+                !model_low_known[p];
 
             // Disable sequence
             if (!core_rst_n) begin
@@ -657,7 +691,6 @@ module mcq_csr_tb;
               model_log[n].overflow = 1'b1;
             end
           end
-          model_core_prev = core_rst_n;
 
           // Register write, seen by the units from the next cycle
           if (completing && pwrite) begin
@@ -668,6 +701,7 @@ module mcq_csr_tb;
               model_reg[addr_word] = (model_reg[addr_word] & ~mask) | (pwdata & mask);
             end
           end
+          count_low_time();
         end
       end
 
@@ -804,7 +838,7 @@ module mcq_csr_tb;
         if (!core_rst_n) begin
           done = 1'b0;
           answer_delay[q][u] = answer_time();
-        end else if (u < NUM_PORTS && buffers_tied) begin
+        end else if (u < NUM_PORTS ? buffers_tied : oq_tied) begin
           done = request;
         end else if (request && !done) begin
           if (answer_delay[q][u] == 0) done = 1'b1;
@@ -1216,6 +1250,148 @@ module mcq_csr_tb;
     read_all_counters();
   endtask
 
+  // Low time of port_up through both resets. Every unit answers a flush at
+  // once, so that a disable sequence ends well inside PORT_UP_MIN. The rise
+  // due after a write of ENABLE is cycle 3 after its completion or the cycle
+  // in which port_up has been low for PORT_UP_MIN cycles, whichever is later.
+  localparam int unsigned UP_MIN_RESET = 64;
+  localparam int unsigned STATUS_DISABLED = 2;
+
+  task automatic wait_disabled(int unsigned p);
+    logic [31:0] rdata;
+    do begin
+      read_reg(PORT_BASE + PORT_STRIDE * p + 'h0C, rdata);
+    end while (!rdata[STATUS_DISABLED]);
+  endtask
+
+  task automatic write_enable_at(int unsigned p, longint unsigned target);
+    while (cycle + 2 < target) step();
+    gap_percent_zero = 100;
+    write_reg(PORT_BASE + PORT_STRIDE * p, 1);
+    gap_percent_zero = 60;
+  endtask
+
+  task automatic check_rise(int unsigned p, longint unsigned due, string what);
+    longint unsigned start;
+    start = cycle;
+    while (!(cfg.port_up[p] && rise_cycle[p] > fall_cycle[p]) && cycle - start < 1000) step();
+    seen_rise_checks++;
+    $display("%s: %s, port %0d fell in cycle %0d, last write completed in %0d, rose in %0d", run_name,
+             what, p, fall_cycle[p], completion_cycle, rise_cycle[p]);
+    if (rise_cycle[p] != due || !cfg.port_up[p]) begin
+      fail($sformatf("%s: port_up of port %0d fell in cycle %0d and rose in cycle %0d, due in %0d",
+                     what, p, fall_cycle[p], rise_cycle[p], due));
+    end
+  endtask
+
+  function automatic longint unsigned due_after_write(int unsigned p);
+    longint unsigned by_write;
+    longint unsigned by_low_time;
+    by_write    = completion_cycle + 3;
+    by_low_time = fall_cycle[p] + UP_MIN_RESET;
+    return (by_write > by_low_time) ? by_write : by_low_time;
+  endfunction
+
+  task automatic bring_up(int unsigned p);
+    write_reg(PORT_BASE + PORT_STRIDE * p, 1);
+    while (!cfg.port_up[p]) step();
+    repeat (pick(20)) step();
+  endtask
+
+  task automatic test_port_up_resets();
+    int unsigned p;
+    longint unsigned release_cycle;
+    reset_all();
+    buffers_tied = 1'b1;
+    oq_tied      = 1'b1;
+    write_reg(ADDR_PORT_UP_MIN, UP_MIN_RESET);
+
+    for (int round = 0; round < 4; round++) begin
+      // Both resets for 200 cycles, ENABLE written 47 cycles after the end
+      p = pick(NUM_PORTS);
+      bring_up(p);
+      csr_rst_n  = 1'b0;
+      core_rst_n = 1'b0;
+      repeat (200) step();
+      csr_rst_n     = 1'b1;
+      core_rst_n    = 1'b1;
+      release_cycle = cycle;
+      wait_disabled(p);
+      if (cycle + 2 > release_cycle + 47) fail("disable sequence too long for the joint reset case");
+      write_enable_at(p, release_cycle + 47);
+      check_rise(p, due_after_write(p), "joint reset of 200 cycles");
+
+      // Core reset of 10 cycles while up, the port staying enabled
+      p = pick(NUM_PORTS);
+      bring_up(p);
+      core_rst_n = 1'b0;
+      repeat (10) step();
+      core_rst_n = 1'b1;
+      check_rise(p, fall_cycle[p] + UP_MIN_RESET, "core reset of 10 cycles");
+
+      // Disable, enabled again once DISABLED reads one
+      p = pick(NUM_PORTS);
+      bring_up(p);
+      write_reg(PORT_BASE + PORT_STRIDE * p, 0);
+      wait_disabled(p);
+      write_reg(PORT_BASE + PORT_STRIDE * p, 1);
+      check_rise(p, due_after_write(p), "disable");
+
+      // Down for 300 cycles, core reset of 10, ENABLE written 4 cycles after it
+      p = pick(NUM_PORTS);
+      bring_up(p);
+      write_reg(PORT_BASE + PORT_STRIDE * p, 0);
+      wait_disabled(p);
+      while (cycle < fall_cycle[p] + 300) step();
+      core_rst_n = 1'b0;
+      repeat (10) step();
+      core_rst_n    = 1'b1;
+      release_cycle = cycle;
+      write_enable_at(p, release_cycle + 4);
+      check_rise(p, due_after_write(p), "core reset of 10 cycles while down");
+
+      // Register reset alone while down for 300 cycles
+      p = pick(NUM_PORTS);
+      bring_up(p);
+      write_reg(PORT_BASE + PORT_STRIDE * p, 0);
+      wait_disabled(p);
+      while (cycle < fall_cycle[p] + 300) step();
+      csr_rst_n = 1'b0;
+      repeat (1 + pick(10)) step();
+      csr_rst_n = 1'b1;
+      write_reg(ADDR_PORT_UP_MIN, UP_MIN_RESET);
+      wait_disabled(p);
+      write_reg(PORT_BASE + PORT_STRIDE * p, 1);
+      check_rise(p, due_after_write(p), "register reset while down");
+
+      // Register reset alone while up, ENABLE written as soon as DISABLED
+      p = pick(NUM_PORTS);
+      bring_up(p);
+      csr_rst_n = 1'b0;
+      repeat (1 + pick(10)) step();
+      csr_rst_n = 1'b1;
+      write_reg(ADDR_PORT_UP_MIN, UP_MIN_RESET);
+      wait_disabled(p);
+      write_reg(PORT_BASE + PORT_STRIDE * p, 1);
+      check_rise(p, due_after_write(p), "register reset while up");
+
+      // Short joint reset while up
+      p = pick(NUM_PORTS);
+      bring_up(p);
+      csr_rst_n  = 1'b0;
+      core_rst_n = 1'b0;
+      repeat (1 + pick(6)) step();
+      csr_rst_n  = 1'b1;
+      core_rst_n = 1'b1;
+      write_reg(ADDR_PORT_UP_MIN, UP_MIN_RESET);
+      wait_disabled(p);
+      write_reg(PORT_BASE + PORT_STRIDE * p, 1);
+      check_rise(p, due_after_write(p), "short joint reset while up");
+    end
+    buffers_tied = 1'b0;
+    oq_tied      = 1'b0;
+  endtask
+
   // Disables and enables of ports with every unit answering the flush after
   // its own delay, re-enables and core resets in the middle of the sequence,
   // and register resets, which start a flush of every port.
@@ -1393,7 +1569,18 @@ module mcq_csr_tb;
     seen_log_fills       = 0;
     seen_log_overflows   = 0;
     seen_log_clear_with_error = 0;
+    seen_unknown_rise    = 0;
+    seen_rise_checks     = 0;
     buffers_tied         = 1'b0;
+    oq_tied              = 1'b0;
+    model_up             = '0;
+    model_low_known      = '0;
+    model_may_rise       = '0;
+    seen_up              = '0;
+    completion_cycle     = 0;
+    foreach (model_low[p]) model_low[p] = 0;
+    foreach (fall_cycle[p]) fall_cycle[p] = 0;
+    foreach (rise_cycle[p]) rise_cycle[p] = 0;
     injecting            = 1'b0;
     inject_port          = 0;
     inject_buffer        = '0;
@@ -1428,6 +1615,7 @@ module mcq_csr_tb;
     if (test_name == "counters" || test_name == "all") test_counters();
     if (test_name == "reset" || test_name == "all") test_reset();
     if (test_name == "flush" || test_name == "all") test_flush();
+    if (test_name == "port_up_resets" || test_name == "all") test_port_up_resets();
     if (test_name == "ecc_log" || test_name == "all") test_ecc_log();
     repeat (10) step();
 
@@ -1446,6 +1634,9 @@ module mcq_csr_tb;
     if (test_name == "reset" || test_name == "all") begin
       if (seen_pending_reset == 0) fail("reset stimulus too weak");
     end
+    if (test_name == "port_up_resets" || test_name == "all") begin
+      if (seen_rise_checks < 28) fail("port_up reset stimulus too weak");
+    end
     if (test_name == "flush" || test_name == "all") begin
       if (seen_flushes < 50 || seen_reenable_in_flush == 0 || seen_reset_in_flush == 0) begin
         fail("flush stimulus too weak");
@@ -1456,6 +1647,8 @@ module mcq_csr_tb;
         fail("error log stimulus too weak");
       end
     end
+    $display("%s: %0d rises checked against their due cycle, %0d rises before the low time was known",
+             run_name, seen_rise_checks, seen_unknown_rise);
     $display("%s: %0d flushes, %0d re-enables and %0d core resets inside a sequence", run_name,
              seen_flushes, seen_reenable_in_flush, seen_reset_in_flush);
     $display("%s: %0d log fills, %0d overflows, %0d clears meeting an error", run_name,
@@ -1471,7 +1664,7 @@ module mcq_csr_tb;
 
     if (test_name != "regs" && test_name != "port_up" && test_name != "irq" &&
         test_name != "counters" && test_name != "reset" && test_name != "flush" &&
-        test_name != "ecc_log" && test_name != "all") begin
+        test_name != "ecc_log" && test_name != "port_up_resets" && test_name != "all") begin
       fail($sformatf("unknown test %s", test_name));
     end
     if (errors != 0) begin

@@ -52,6 +52,8 @@ $(eval $(call CSR_TEST,flush,4,csr_flush_p4_oak))
 $(eval $(call CSR_TEST,flush,32,csr_flush_p32_poplar))
 $(eval $(call CSR_TEST,ecc_log,4,csr_ecc_log_p4_rowan))
 $(eval $(call CSR_TEST,ecc_log,32,csr_ecc_log_p32_spruce))
+$(eval $(call CSR_TEST,port_up_resets,4,csr_port_up_resets_p4_tamarack))
+$(eval $(call CSR_TEST,port_up_resets,32,csr_port_up_resets_p32_willow))
 
 # The register header is plain C99. This test is compiled with the C
 # compiler, not Verilator, and prints PASS csr_header or FAIL csr_header.
