@@ -136,7 +136,8 @@ payload unchanged.
      - passed through
    * - [47:16]
      - fanout
-     - output ports of a multicast cell, bit ``p`` for port ``p``
+     - output ports of a multicast cell, bit ``p`` for port ``p``, with bits
+       at or above ``NUM_PORTS`` ignored
    * - [111:48]
      - opaque
      - passed through
@@ -201,9 +202,12 @@ discards beats after an error until the next start of cell.
 Every beat that causes a framing error increments ``FRAMING_ERRORS`` of the
 port by one. A beat with both ``rx_sop`` and ``rx_eop`` inside a cell counts
 once, although it ends the cell in progress and is itself a one-beat cell.
-Both cells owe their credit. Beats reach the internal cell stream two cycles
-after the pins, and ``port_up`` and the port's registers are sampled in the
-cycle the beat is on the pins.
+A one-beat cell is a framing error and nothing else. None of the checks of
+"Errors and drops" is made on it, so no drop counter counts it, and it owes a
+credit on its ``rx_vc`` when ``port_up`` is high. Beats reach the internal
+cell stream two cycles after the pins. ``port_up``, the port's registers,
+``CLASS_ENABLE`` and ``CLASS_CTRL`` are sampled in the cycle the beat is on
+the pins.
 
 Errors and drops
 ----------------
@@ -334,7 +338,10 @@ uncorrectable error never takes a buffer that a credit stands for. The rest is
 divided into a reserve per active lossless class, equal to its ``LL_CREDITS``,
 and a shared pool ``P`` for the lossy classes. When the reserves add up to
 more than ``IB_CELLS - IB_SPARE``, ``CONFIG_STATUS.RESERVE_OVERCOMMIT`` is set
-and ``P`` is zero.
+and ``P`` is zero. Such a configuration is a software error, because the
+credits then stand for more buffer than there is. While it lasts, the spare
+buffers may be used, and a lossless cell that finds no free buffer is dropped
+and counted in ``PROTOCOL_ERRORS``, even if its sender held a credit.
 
 A lossy cell of class ``c`` for queue ``q`` is admitted when all of these
 hold, with ``F`` the free part of ``P`` (``P`` less the lossy cells stored at
@@ -367,7 +374,8 @@ here from the one in which the cell's first beat is on the pins (cycle 0).
      - Step
    * - 3
      - the length of ``q``, the stored cells of the class and ``F`` are taken
-       as they stand in this cycle
+       as they stand in this cycle, and so are ``ADMIT`` and ``LL_CREDITS`` of
+       the cell's class
    * - 5
      - verdict
    * - 6 on
@@ -436,13 +444,14 @@ sender and the admission of its cells are then undefined until the port has
 been disabled and enabled again.
 
 On the transmit side, the credit count of each class is loaded from
-``TX_CREDITS`` when ``port_up`` rises, decremented by each cell sent in that
-class, and incremented by each ``tx_credit_valid`` with ``tx_credit_vc`` equal
-to the class. A class is sent only while its count is above zero. A credit
-that would take the count above ``TX_CREDITS`` is ignored, counted in
-``TX_CREDIT_ERRORS`` and raises interrupt ``TX_CREDIT_ERROR``. Both the
-count and this limit take the value of ``TX_CREDITS`` at the rise of
-``port_up``, so a write while the port is up takes effect at its next rise.
+``TX_CREDITS`` when ``port_up`` rises, decremented by each cell of the class
+that the transmit side picks (see "Transmit scheduling"), and incremented by
+each ``tx_credit_valid`` with ``tx_credit_vc`` equal to the class. A class is
+picked only while its count is above zero. A credit that would take the count
+above ``TX_CREDITS`` is ignored, counted in ``TX_CREDIT_ERRORS`` and raises
+interrupt ``TX_CREDIT_ERROR``. Both the count and this limit take the value
+of ``TX_CREDITS`` at the rise of ``port_up``, so a write while the port is up
+takes effect at its next rise.
 "Register timing" gives the cycles in which ``PORT_CTRL``, ``PORT_UP_MIN``
 and ``TX_CREDITS`` act on ``port_up`` and on the loaded count.
 
@@ -460,10 +469,17 @@ quanta of the backlogged round-robin classes.
 
 A rate pacer limits each port to its configured rate. An accumulator adds
 ``RATE_INC`` every cycle, in units of 1/65536 cell, saturating at two cells. A
-cell starts only when the accumulator holds a whole cell, which the cell then
-pays. The rate in Gb/s is ``RATE_INC`` times 0.01328125. Examples are 15059
-for 200 Gb/s, 7530 for 100 Gb/s and 1882 for 25 Gb/s. The reset value 0x10000
-imposes no limit beyond the four-cycle cell.
+cell is picked only when the accumulator holds a whole cell, which the pick
+then pays. The rate in Gb/s is ``RATE_INC`` times 0.01328125. Examples are
+15059 for 200 Gb/s, 7530 for 100 Gb/s and 1882 for 25 Gb/s. The reset value
+0x10000 imposes no limit beyond the four-cycle cell.
+
+The transmit side picks a cell six cycles before its first beat is on
+``tx_*``. The pick takes the credit of the class and pays the pacer, and the
+class must be active in ``CLASS_ENABLE`` in the cycle of the pick. A write to
+``RATE_INC`` or ``CLASS_ENABLE`` therefore acts at a pick and never on a cell
+already picked, and a credit that arrives between a pick and its first beat
+counts against the lowered count.
 
 Resets
 ------
@@ -481,8 +497,11 @@ enabled port raises ``port_up`` and advertises its credits again, as above.
 Because ``PORT_CTRL.ENABLE`` resets to zero, every ``port_up`` falls, and the
 switch treats each port as disabled: when the reset ends, every port runs the
 disable sequence below, and the cells it discards are counted in
-``FLUSH_DROPS`` from zero. While ``preset_n`` is asserted the APB slave holds
-``pready`` low, so no transfer completes. A transfer that is pending when the
+``FLUSH_DROPS`` from zero. A cell that the transmit side had picked when
+``port_up`` fell is not part of that sequence. It is discarded within a few
+cycles of the fall, while the counters may still be held at their reset
+value, so it may go uncounted. While ``preset_n`` is asserted the APB slave
+holds ``pready`` low, so no transfer completes. A transfer that is pending when the
 reset ends completes normally.
 
 A core reset during a disable sequence ends the sequence at once, because the
@@ -491,8 +510,12 @@ reset empties every queue itself. Nothing it empties is counted.
 Port disable
 ------------
 
-Clearing ``PORT_CTRL.ENABLE`` of port ``p`` starts the disable sequence of
-``p``. Its steps run in order, each after the one before has finished:
+Clearing ``PORT_CTRL.ENABLE`` of port ``p`` while ``port_up`` is high starts
+the disable sequence of ``p``. A clear while ``port_up`` is low and no
+sequence runs starts none, and ``PORT_STATUS.DISABLED`` stays one. A rise of
+``port_up`` that is already due by the second cycle after the write completes
+still comes, and the sequence follows it. The steps run in order, each after
+the one before has finished:
 
 .. list-table::
    :header-rows: 1
@@ -970,10 +993,9 @@ Latency and targets
 Zero-load latency is measured from the last beat of a cell into the switch to
 its first beat out. Its limit is 80 cycles.
 
-The queue and throughput targets of the requirements are measured as the
-architecture's section "Performance targets and their measurement" defines
-them: waiting time is latency less the pair's zero-load latency, mean queues
-follow from Little's law, and delivered cells are counted after a drain.
+For the queue and throughput targets of the requirements, waiting time is
+latency less the pair's zero-load latency, mean queues follow from Little's
+law, and delivered cells are counted after a drain.
 
 Register map
 ------------
@@ -1167,7 +1189,9 @@ Class ``c`` (0 to 7) has its registers at 0x0100 + 0x20 × ``c``.
      - ``QUANTUM``
      - [15:0]
      - 1
-     - round-robin quantum in cells
+     - round-robin quantum in cells. A class that is not ``STRICT`` and has
+       ``QUANTUM`` 0 sends nothing once the deficit left from an earlier
+       quantum is spent, and its cells stay in the output queue.
    * - 0x08
      - ``ADMIT``
      - [3:0] ``ALPHA_EXP``, [7:4] ``BETA_EXP``
@@ -1184,7 +1208,10 @@ Class ``c`` (0 to 7) has its registers at 0x0100 + 0x20 × ``c``.
      - 256
      - output-queue limit of the class in cells; the class is held back at
        its inputs from ``OQ_LIMIT`` − 12 cells, so a limit of 12 or less
-       stops the class at this output
+       stops the class at this output. Every class is also held back while
+       the cells of the output queue, each counted from its matching, reach
+       ``OQ_CELLS`` − 12 in all, so limits that add up to more than
+       ``OQ_CELLS`` promise no class its limit.
    * - 0x14
      - ``TX_CREDITS``
      - [15:0]
@@ -1225,7 +1252,10 @@ Port ``p`` has its registers at 0x0800 + 0x20 × ``p``.
      - 0, 0, 0
      - ``port_up``, the configured enable, and the port down with no disable
        sequence under way. ``DISABLED`` is zero during ``preset_n`` and
-       becomes one when the flush that follows it has finished.
+       becomes one when the flush that follows it has finished. It also reads
+       one while an enabled port waits out ``PORT_UP_MIN``, and clears one
+       cycle before ``port_up`` rises, so a read of that cycle returns
+       ``PORT_UP`` and ``DISABLED`` both zero.
 
 Counters
 ~~~~~~~~
@@ -1276,7 +1306,9 @@ Counter ``k`` of port ``p`` and class ``c`` is at 0x4000 + 8 × (64 × ``p`` +
      - Counts
    * - 0
      - ``RX_CELLS``
-     - cells admitted at input ``p`` in class ``c``
+     - cells admitted at input ``p`` in class ``c``. A cell that is admitted
+       and then ended by a framing error is not counted here, only in
+       ``FRAMING_ERRORS``.
    * - 1
      - ``TX_CELLS``
      - cells sent by output ``p`` in class ``c``

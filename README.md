@@ -130,6 +130,7 @@ row names another commit.
 | The same, first four ports, queue-proportional starter, λ = 0.5, 0.8 (at commit 3a10ef5) | at most 10, 40 and 5 × OQ | 0.71, 4.22 cells (1.11, 1.09 × OQ) | `perf` (`perf_queue_n4_l050_qps`, `_l080_qps`) |
 | Zero-load latency of all 1,024 pairs, 32 ports (at commit 3a10ef5) | at most 80 cycles | 39 to 40 cycles, mean 39.49 | `perf` (`latency_all_pairs`) |
 | One input alternating unicast and multicast cells to one output, 8-port build, round-robin and queue-proportional starters | at least 99.5 % of a 0.95 load delivered, and a saturated rate of at least 99.5 % of the line rate | round-robin: 100 % of a 0.95 load delivered within 100 slots of the window's end, 0.9999 of the line rate saturated (one pair per 8 cycles); queue-proportional: 100 % and 0.9988 | `test` (`review_mcast_alternate`, `review_mixed_qps`) |
+| One input repeating U, M {5}, U (sequence) or M {5}, M {5, 6}, M {5}, U (head advance) to output 5, 8-port build, every port at 200 Gb/s (`RATE_INC` 15059, one cell per 4.352 cycles), one lossless class, round-robin starter | at least 99.5 % of a 0.95 load offered over 2,500 slots delivered within 100 slots after the window, and a saturated rate of at least 99.5 % of the line rate | sequence: 88.7 % delivered, 0.816 of the line rate saturated; head advance: 86.8 % and 0.791 (missed) | `test` (`review_mixed_sequence`, `review_mixed_head_advance`) |
 | Throughput, 32 ports, λ = 0.95, 2,000 slots, diagonal with 25 % and 50 % multicast, hot spot with 25 % | at least 99.5 % | 100 % of the offered copies after the drain in all three; by the window end 99.1 % and 98.9 % for the 25 % mixes, and 92.0 % for the 50 % diagonal, which fails the window-end check (missed) | `test` (`perf_tput_*_mc*_short`) |
 | Multicast share at one saturated output, `MCAST_WEIGHT` 0, 1, 3 | 0, 1/2, 3/4 | 0.0000, 0.5000, 0.7500 | `test` (`mcast_weight`) |
 | Other outputs while all inputs send to one output held at zero credits, 8 ports | keep their throughput | at worst 99.90 % of their offered load, no lossless drop | `test` (`lossless_hotspot_stall8`) |
@@ -190,10 +191,19 @@ the same bench on the RTL.
 ## Known issues
 
 - Two mixed flows still run below the line rate, with every cell in order:
-  `review_mixed_sequence` (U, M, U repeated on one output) at 0.816 of the line rate saturated and 88.7 % of a 0.95 load delivered, and
-  `review_mixed_head_advance` (runs of three multicast cells and one unicast
-  cell) at 0.791 and 86.8 %. A trace of the first shows that a snapshot count kept
-  as "two or more" holds the flow at 16 cycles per three cells
+  `review_mixed_sequence` (U, M {5}, U from input 0 to output 5, repeated) at
+  0.816 of the line rate saturated and 88.7 % of a 0.95 load delivered, and
+  `review_mixed_head_advance` (M {5}, M {5, 6}, M {5}, U from input 0,
+  repeated) at 0.791 and 86.8 %. Both run on the 8-port build with every port
+  at 200 Gb/s (`RATE_INC` 15059, so the line rate is one cell per 4.352
+  cycles), one lossless class and the round-robin starter. The load is offered
+  per 4.352-cycle slot over 2,500 slots, and a copy for output 5 counts as
+  delivered when it leaves within 100 slots after the window. The saturated
+  rate is taken over 4,000 cycles with the input kept backlogged. Measured
+  against one cell per four cycles, or with the load offered per four cycles,
+  the same flows give other figures. A trace of the first shows that a
+  snapshot count kept as "two or more" holds the flow at 16 cycles per three
+  cells
   (`doc/design_review.rst`, after row 36); counting up to three was not
   tried. On 32 ports the diagonal pattern with 50 % multicast cells delivers every copy after the drain but only 92.0 % of a 0.95 load by the end of a 2,000-slot window (`perf_tput_diagonal_mc50_short`), and the same mix on 8 ports (`perf_tput_diagonal_mc50_p8`) was last run on an earlier RTL, where it delivered 88.9 %.
 - The match engine misses 2.353 ns at 32 ports by 1,339.2 ps in unit
