@@ -3,7 +3,6 @@ rtl/common/mcq_fifo_chk.sv
 rtl/common/mcq_ram_1p_chk.sv
 rtl/common/mcq_ram_1r1w_chk.sv
 rtl/common/mcq_reset_sync_chk.sv
-rtl/common/mcq_rr_arbiter_chk.sv
 rtl/common/mcq_rr_pick_chk.sv
 rtl/ingress/mcq_admission_chk.sv
 rtl/ingress/mcq_ingress_buffer_chk.sv
@@ -25,7 +24,6 @@ rtl/common/mcq_fifo_bind.sv
 rtl/common/mcq_ram_1p_bind.sv
 rtl/common/mcq_ram_1r1w_bind.sv
 rtl/common/mcq_reset_sync_bind.sv
-rtl/common/mcq_rr_arbiter_bind.sv
 rtl/common/mcq_rr_pick_bind.sv
 rtl/ingress/mcq_admission_bind.sv
 rtl/ingress/mcq_ingress_buffer_bind.sv

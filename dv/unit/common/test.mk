@@ -12,32 +12,16 @@ common_secded_CPP := dv/unit/common/secded_main.cpp
 common_secded_DEFINES :=
 common_secded_ARGS := +seed=secded_sweep
 
-COMMON_RR_FILES := \
-	dv/unit/common/mcq_unit_random_pkg.sv \
-	rtl/common/mcq_rr_pick.sv \
-	rtl/common/mcq_rr_arbiter.sv \
-	rtl/common/mcq_reset_arm_chk.sv \
-	rtl/common/mcq_rr_pick_chk.sv \
-	rtl/common/mcq_rr_arbiter_chk.sv \
-	rtl/common/mcq_rr_pick_bind.sv \
-	rtl/common/mcq_rr_arbiter_bind.sv \
-	dv/unit/common/mcq_rr_tb.sv
-
 UNIT_TESTS += common_rr_pick
-common_rr_pick_TOP := mcq_rr_tb
-common_rr_pick_FILES := $(COMMON_RR_FILES)
+common_rr_pick_TOP := mcq_rr_pick_tb
+common_rr_pick_FILES := \
+	rtl/common/mcq_rr_pick.sv \
+	rtl/common/mcq_rr_pick_chk.sv \
+	rtl/common/mcq_rr_pick_bind.sv \
+	dv/unit/common/mcq_rr_pick_tb.sv
 common_rr_pick_CPP :=
 common_rr_pick_DEFINES :=
-common_rr_pick_ARGS := +mode=pick
-common_rr_pick_BUILD := common_rr
-
-UNIT_TESTS += common_rr_arbiter
-common_rr_arbiter_TOP := mcq_rr_tb
-common_rr_arbiter_FILES := $(COMMON_RR_FILES)
-common_rr_arbiter_CPP :=
-common_rr_arbiter_DEFINES :=
-common_rr_arbiter_ARGS := +mode=arbiter +seed=rr_arbiter_churn
-common_rr_arbiter_BUILD := common_rr
+common_rr_pick_ARGS :=
 
 UNIT_TESTS += common_fifo
 common_fifo_TOP := mcq_fifo_tb
