@@ -20,6 +20,7 @@ rtl/common/mcq_ram_1p.sv
 rtl/common/mcq_ram_1p_asap7.sv
 rtl/common/mcq_ram_1r1w.sv
 rtl/common/mcq_ram_1r1w_asap7.sv
+rtl/common/mcq_reset_leaf.sv
 rtl/common/mcq_reset_sync.sv
 rtl/common/mcq_rr_pick.sv
 rtl/common/mcq_secded_dec.sv

@@ -2,6 +2,7 @@ rtl/common/mcq_reset_arm_chk.sv
 rtl/common/mcq_fifo_chk.sv
 rtl/common/mcq_ram_1p_chk.sv
 rtl/common/mcq_ram_1r1w_chk.sv
+rtl/common/mcq_reset_leaf_chk.sv
 rtl/common/mcq_reset_sync_chk.sv
 rtl/common/mcq_rr_pick_chk.sv
 rtl/ingress/mcq_admission_chk.sv
@@ -23,6 +24,7 @@ rtl/csr/mcq_csr_counters_chk.sv
 rtl/common/mcq_fifo_bind.sv
 rtl/common/mcq_ram_1p_bind.sv
 rtl/common/mcq_ram_1r1w_bind.sv
+rtl/common/mcq_reset_leaf_bind.sv
 rtl/common/mcq_reset_sync_bind.sv
 rtl/common/mcq_rr_pick_bind.sv
 rtl/ingress/mcq_admission_bind.sv

@@ -93,9 +93,9 @@ proc constrain {group_inputs} {
   set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
   set_load 3.898 [all_outputs]
 
-  # The synchronous resets come from the reset synchronizers and reach every
-  # flop, so their trees are built in layout. We time data pins only before
-  # placement and leave the resets to the layout flow.
+  # The synchronous reset comes from the unit's own reset register in the
+  # switch top and reaches every flop, so its tree is built in layout. We time
+  # data pins only before placement and leave the resets to the layout flow.
   if {[llength $resets] > 0} {
     set_false_path -from $resets
   }

@@ -18,8 +18,9 @@ module mcq_gate_tb;
   localparam int CELLS = PORTS * CELLS_PER_INPUT;
   localparam int RESET_CYCLES = 8;
   // Control outputs must be known from this cycle of the reset on, after the
-  // two synchronizer stages and the reset edge of the units
-  localparam int KNOWN_FROM = 5;
+  // two synchronizer stages, the units' reset registers and the reset edge of
+  // the units
+  localparam int KNOWN_FROM = 6;
   localparam int PORT_UP_LIMIT = 400;
   localparam int WATCHDOG_CYCLES = 4000;
 

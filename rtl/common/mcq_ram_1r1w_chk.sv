@@ -11,11 +11,12 @@ module mcq_ram_1r1w_chk #(
 );
 
   // The wrapper has no reset, so the checks start once a reset asserted from
-  // the first cycle has passed the two-stage synchronizer and acted. Checker
-  // only, never synthesized, so the counter may start from an initial value.
-  localparam int unsigned SETTLE_CYCLES = 3;
+  // the first cycle has passed the two-stage synchronizer and the unit's own
+  // reset register and acted. Checker only, never synthesized, so the counter
+  // may start from an initial value.
+  localparam int unsigned SETTLE_CYCLES = 4;
 
-  logic [1:0] cycles_seen;
+  logic [2:0] cycles_seen;
   logic       armed;
 
   initial cycles_seen = '0;

@@ -9,8 +9,9 @@ module mcq_reset_arm_chk #(
 );
 
   // Checker only, never synthesized, so these flags may start from initial
-  // values. Behind the reset synchronizer the reset is itself random at the
-  // first edge, so it counts from the second edge on.
+  // values. Behind the synchronizer and a unit's reset register the reset is
+  // random at the first edge and may differ between units, so it counts from
+  // the second edge on.
   logic started;
   logic reset_seen;
 

@@ -103,8 +103,10 @@ package mcq_pkg;
   localparam logic [15:0] CRC_POLY = 16'h1021;
   localparam logic [15:0] CRC_INIT = 16'hFFFF;
 
-  // Both reset inputs pass a synchronizer of this many stages
+  // Both reset inputs pass a synchronizer of this many stages, and then this
+  // many registers beside each unit
   localparam int unsigned RESET_SYNC_STAGES = 2;
+  localparam int unsigned RESET_DIST_STAGES = 1;
 
   // Registers
   localparam int unsigned APB_ADDR_W = 16;

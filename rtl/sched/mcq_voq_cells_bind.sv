@@ -1,6 +1,6 @@
 bind mcq_top mcq_voq_cells_chk u_voq_cells_chk (
     .clk               (clk),
-    .rst_n             (core_rst_n),
+    .rst_n             (request_agg_rst_n),
     .inc_valid         (u_request_agg.inc_valid),
     .inc_voq           (u_request_agg.inc_voq),
     .flush_ports       (u_request_agg.flush_ports),

@@ -43,26 +43,77 @@ module mcq_top
     output logic irq
 );
 
-  logic   core_rst_n;
+  logic   core_sync_rst_n;
+  logic   csr_sync_rst_n;
+  logic   slot_timer_rst_n;
+  logic   request_agg_rst_n;
+  logic   match_engine_rst_n;
+  logic   mcast_sched_rst_n;
+  logic   crossbar_rst_n;
+  logic   csr_core_rst_n;
   logic   csr_rst_n;
   phase_t phase;
 
-  // Resets
+  // Reset synchronizers
   mcq_reset_sync u_core_reset_sync (
       .clk      (clk),
       .rst_in_n (rst_n),
-      .rst_out_n(core_rst_n)
+      .rst_out_n(core_sync_rst_n)
   );
 
   mcq_reset_sync u_csr_reset_sync (
       .clk      (clk),
       .rst_in_n (preset_n),
+      .rst_out_n(csr_sync_rst_n)
+  );
+
+  // Reset registers of the shared units. Every unit has its own, all at the
+  // same depth, so the units and the slot phase leave reset in the same cycle.
+  mcq_reset_leaf u_slot_timer_reset (
+      .clk      (clk),
+      .rst_in_n (core_sync_rst_n),
+      .rst_out_n(slot_timer_rst_n)
+  );
+
+  mcq_reset_leaf u_request_agg_reset (
+      .clk      (clk),
+      .rst_in_n (core_sync_rst_n),
+      .rst_out_n(request_agg_rst_n)
+  );
+
+  mcq_reset_leaf u_match_engine_reset (
+      .clk      (clk),
+      .rst_in_n (core_sync_rst_n),
+      .rst_out_n(match_engine_rst_n)
+  );
+
+  mcq_reset_leaf u_mcast_sched_reset (
+      .clk      (clk),
+      .rst_in_n (core_sync_rst_n),
+      .rst_out_n(mcast_sched_rst_n)
+  );
+
+  mcq_reset_leaf u_crossbar_reset (
+      .clk      (clk),
+      .rst_in_n (core_sync_rst_n),
+      .rst_out_n(crossbar_rst_n)
+  );
+
+  mcq_reset_leaf u_csr_core_reset (
+      .clk      (clk),
+      .rst_in_n (core_sync_rst_n),
+      .rst_out_n(csr_core_rst_n)
+  );
+
+  mcq_reset_leaf u_csr_reset (
+      .clk      (clk),
+      .rst_in_n (csr_sync_rst_n),
       .rst_out_n(csr_rst_n)
   );
 
   mcq_slot_timer u_slot_timer (
       .clk  (clk),
-      .rst_n(core_rst_n),
+      .rst_n(slot_timer_rst_n),
       .phase(phase)
   );
 
@@ -87,15 +138,51 @@ module mcq_top
     mcq_admit_if admit ();
     mcq_oq_egress_if oq_egress ();
     logic buffer_reinit;
+    logic ingress_port_rst_n;
+    logic admission_reg_rst_n;
     logic admission_rst_n;
+    logic ingress_buffer_rst_n;
+    logic output_queue_rst_n;
+    logic egress_sched_rst_n;
+
+    // Reset registers of this port's units
+    mcq_reset_leaf u_ingress_port_reset (
+        .clk      (clk),
+        .rst_in_n (core_sync_rst_n),
+        .rst_out_n(ingress_port_rst_n)
+    );
+
+    mcq_reset_leaf u_admission_reset (
+        .clk      (clk),
+        .rst_in_n (core_sync_rst_n),
+        .rst_out_n(admission_reg_rst_n)
+    );
+
+    mcq_reset_leaf u_ingress_buffer_reset (
+        .clk      (clk),
+        .rst_in_n (core_sync_rst_n),
+        .rst_out_n(ingress_buffer_rst_n)
+    );
+
+    mcq_reset_leaf u_output_queue_reset (
+        .clk      (clk),
+        .rst_in_n (core_sync_rst_n),
+        .rst_out_n(output_queue_rst_n)
+    );
+
+    mcq_reset_leaf u_egress_sched_reset (
+        .clk      (clk),
+        .rst_in_n (core_sync_rst_n),
+        .rst_out_n(egress_sched_rst_n)
+    );
 
     // A flush of this port clears admission together with the input buffer
-    assign admission_rst_n = core_rst_n && !buffer_reinit;
+    assign admission_rst_n = admission_reg_rst_n && !buffer_reinit;
 
     mcq_ingress_port u_ingress_port (
         .clk     (clk),
         .port_id (port_t'(p)),
-        .rst_n   (core_rst_n),
+        .rst_n   (ingress_port_rst_n),
         .rx_valid(rx_valid[p]),
         .rx_sop  (rx_sop[p]),
         .rx_eop  (rx_eop[p]),
@@ -121,7 +208,7 @@ module mcq_top
     mcq_ingress_buffer u_ingress_buffer (
         .clk       (clk),
         .port_id   (port_t'(p)),
-        .rst_n     (core_rst_n),
+        .rst_n     (ingress_buffer_rst_n),
         .phase     (phase),
         .cfg       (cfg.unit),
         .rx_cell   (rx_cell.sink),
@@ -138,7 +225,7 @@ module mcq_top
     mcq_output_queue u_output_queue (
         .clk    (clk),
         .port_id(port_t'(p)),
-        .rst_n  (core_rst_n),
+        .rst_n  (output_queue_rst_n),
         .phase  (phase),
         .cfg    (cfg.unit),
         .issue  (issue.sink),
@@ -152,7 +239,7 @@ module mcq_top
     mcq_egress_sched u_egress_sched (
         .clk            (clk),
         .port_id        (port_t'(p)),
-        .rst_n          (core_rst_n),
+        .rst_n          (egress_sched_rst_n),
         .phase          (phase),
         .cfg            (cfg.unit),
         .oq             (oq_egress.egress),
@@ -170,7 +257,7 @@ module mcq_top
   // Scheduler
   mcq_request_agg u_request_agg (
       .clk     (clk),
-      .rst_n   (core_rst_n),
+      .rst_n   (request_agg_rst_n),
       .phase   (phase),
       .cfg     (cfg.unit),
       .count   (sched_count),
@@ -182,7 +269,7 @@ module mcq_top
 
   mcq_match_engine u_match_engine (
       .clk     (clk),
-      .rst_n   (core_rst_n),
+      .rst_n   (match_engine_rst_n),
       .phase   (phase),
       .cfg     (cfg.unit),
       .snapshot(snapshot.engine),
@@ -192,7 +279,7 @@ module mcq_top
 
   mcq_mcast_sched u_mcast_sched (
       .clk       (clk),
-      .rst_n     (core_rst_n),
+      .rst_n     (mcast_sched_rst_n),
       .cfg       (cfg.unit),
       .bp        (oq_bp),
       .hold_valid(snapshot.hold_valid),
@@ -205,7 +292,7 @@ module mcq_top
 
   mcq_crossbar u_crossbar (
       .clk    (clk),
-      .rst_n  (core_rst_n),
+      .rst_n  (crossbar_rst_n),
       .issue  (issue.sink),
       .readout(readout),
       .xbar   (xbar_out)
@@ -213,23 +300,23 @@ module mcq_top
 
   // Registers
   mcq_csr u_csr (
-      .clk                 (clk),
-      .core_rst_n          (core_rst_n),
-      .csr_rst_n           (csr_rst_n),
-      .paddr               (paddr),
-      .psel                (psel),
-      .penable             (penable),
-      .pwrite              (pwrite),
-      .pwdata              (pwdata),
-      .pstrb               (pstrb),
-      .pprot               (pprot),
-      .prdata              (prdata),
-      .pready              (pready),
-      .pslverr             (pslverr),
-      .irq                 (irq),
-      .cfg                 (cfg.csr),
-      .events              (events),
-      .flush               (flush)
+      .clk       (clk),
+      .core_rst_n(csr_core_rst_n),
+      .csr_rst_n (csr_rst_n),
+      .paddr     (paddr),
+      .psel      (psel),
+      .penable   (penable),
+      .pwrite    (pwrite),
+      .pwdata    (pwdata),
+      .pstrb     (pstrb),
+      .pprot     (pprot),
+      .prdata    (prdata),
+      .pready    (pready),
+      .pslverr   (pslverr),
+      .irq       (irq),
+      .cfg       (cfg.csr),
+      .events    (events),
+      .flush     (flush)
   );
 
 endmodule

@@ -77,6 +77,10 @@ if {[llength $clock_pins] > 0} {
 set_input_delay -max [expr {$unlisted + $wire}] -clock clk {*}$reference $inputs
 set_output_delay -max [expr {$unlisted + $wire}] -clock clk {*}$reference [all_outputs]
 
+# The reset pins are registered links too. In the switch top every unit's
+# reset pin is driven by its own reset register placed beside the unit, and
+# the net from the synchronizer to those registers is a whole-cycle path at
+# the top.
 set registered_inputs [concat [link_ports input $registered_links] $resets]
 if {[llength $registered_inputs] > 0} {
   set_input_delay -max [expr {$registered + $wire}] -clock clk {*}$reference $registered_inputs

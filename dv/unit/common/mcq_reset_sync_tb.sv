@@ -1,25 +1,34 @@
-// Reset synchronizer bench: random input pulses against a delay-line model
+// Reset path bench: a synchronizer and a reset register behind it, driven by
+// random input pulses and checked against delay-line models
 module mcq_reset_sync_tb;
 
   import mcq_pkg::*;
   import mcq_unit_random_pkg::*;
 
   localparam int unsigned CYCLES = 20_000;
+  localparam int unsigned PATH_STAGES = RESET_SYNC_STAGES + RESET_DIST_STAGES;
 
   logic clk;
   logic rst_in_n;
-  logic rst_out_n;
-  logic [RESET_SYNC_STAGES-1:0] delay_line;
+  logic sync_rst_n;
+  logic leaf_rst_n;
+  logic [PATH_STAGES-1:0] delay_line;
   longint unsigned random_state;
   longint unsigned draw;
   int unsigned errors;
   int unsigned edges;
-  logic previous_out_n;
+  logic previous_leaf_n;
 
   mcq_reset_sync u_reset_sync (
       .clk      (clk),
       .rst_in_n (rst_in_n),
-      .rst_out_n(rst_out_n)
+      .rst_out_n(sync_rst_n)
+  );
+
+  mcq_reset_leaf u_reset_leaf (
+      .clk      (clk),
+      .rst_in_n (sync_rst_n),
+      .rst_out_n(leaf_rst_n)
   );
 
   initial begin
@@ -37,7 +46,7 @@ module mcq_reset_sync_tb;
     rst_in_n = 1'b0;
 
     // Fill the flops before the model is trusted
-    repeat (RESET_SYNC_STAGES) @(posedge clk);
+    repeat (PATH_STAGES) @(posedge clk);
     delay_line = '0;
 
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
@@ -47,19 +56,26 @@ module mcq_reset_sync_tb;
         rst_in_n = !rst_in_n;
       end
       @(posedge clk);
-      delay_line = RESET_SYNC_STAGES'({delay_line, rst_in_n});
+      delay_line = PATH_STAGES'({delay_line, rst_in_n});
       #1;
-      if (rst_out_n !== delay_line[RESET_SYNC_STAGES-1]) begin
+      if (sync_rst_n !== delay_line[RESET_SYNC_STAGES-1]) begin
         if (errors < 20) begin
-          $display("ERROR cycle %0d: rst_out_n %b, expected %b", cycle, rst_out_n,
+          $display("ERROR cycle %0d: synchronizer output %b, expected %b", cycle, sync_rst_n,
                    delay_line[RESET_SYNC_STAGES-1]);
         end
         errors++;
       end
-      if (cycle > 0 && rst_out_n != previous_out_n) begin
+      if (leaf_rst_n !== delay_line[PATH_STAGES-1]) begin
+        if (errors < 20) begin
+          $display("ERROR cycle %0d: reset register output %b, expected %b", cycle, leaf_rst_n,
+                   delay_line[PATH_STAGES-1]);
+        end
+        errors++;
+      end
+      if (cycle > 0 && leaf_rst_n != previous_leaf_n) begin
         edges++;
       end
-      previous_out_n = rst_out_n;
+      previous_leaf_n = leaf_rst_n;
     end
 
     $display("%0d output edges", edges);

@@ -43,8 +43,11 @@ common_reset_sync_FILES := \
 	rtl/pkg/mcq_pkg.sv \
 	dv/unit/common/mcq_unit_random_pkg.sv \
 	rtl/common/mcq_reset_sync.sv \
+	rtl/common/mcq_reset_leaf.sv \
 	rtl/common/mcq_reset_sync_chk.sv \
+	rtl/common/mcq_reset_leaf_chk.sv \
 	rtl/common/mcq_reset_sync_bind.sv \
+	rtl/common/mcq_reset_leaf_bind.sv \
 	dv/unit/common/mcq_reset_sync_tb.sv
 common_reset_sync_CPP :=
 common_reset_sync_DEFINES :=
