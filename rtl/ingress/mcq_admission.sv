@@ -2,11 +2,14 @@
 // from the first beat: we register the cell, then look up its queue length,
 // its class occupancy and the free part of the shared pool, then compare
 // against the thresholds (the pool shifted by the class exponents). Every
-// cell that owes a lossless credit returns it once, when it is dropped or when
-// its buffer is freed, through a pending count per class that drains one
-// credit per cycle while port_up is high. The free record from the buffer is
-// registered on entry, so a freed cell leaves the counts, and its credit joins
-// the pending count, one cycle after the buffer frees it.
+// cell gets a verdict, and a drop event when refused, even if a framing error
+// ends it first, but only the verdict of a cell still in progress reaches the
+// buffer and the counts. Every cell that owes a lossless credit returns it
+// once, when it is dropped or when its buffer is freed, through a pending
+// count per class that drains one credit per cycle while port_up is high. The
+// free record from the buffer is registered on entry, so a freed cell leaves
+// the counts, and its credit joins the pending count, one cycle after the
+// buffer frees it.
 module mcq_admission
   import mcq_pkg::*;
   import mcq_ingress_buffer_pkg::*;
@@ -87,6 +90,7 @@ module mcq_admission
   logic                               s1_credit;
 
   logic                               s2_valid;
+  logic                               s2_killed;
   queue_t                             s2_queue;
   class_t                             s2_class;
   class_t                             s2_vc;
@@ -105,6 +109,7 @@ module mcq_admission
   logic                               s2_admit;
 
   logic                               verdict_valid;
+  logic                               verdict_live;
   logic                               verdict_admit;
   queue_t                             verdict_queue;
   class_t                             verdict_class;
@@ -194,7 +199,7 @@ module mcq_admission
   assign sop = rx_cell.beat_valid && rx_cell.beat_sop;
   assign eop = rx_cell.beat_valid && rx_cell.beat_eop && !rx_cell.beat_sop && cell_live && !rx_cell.abort;
   assign abort_live = rx_cell.abort && cell_live;
-  assign decided_now = cell_decided || verdict_valid;
+  assign decided_now = cell_decided || verdict_live;
   assign admitted_now = cell_decided ? cell_admitted : verdict_admit;
 
   // An aborted cell returns its credit here unless its refusal already did
@@ -217,8 +222,8 @@ module mcq_admission
   // The verdict of the cell in progress needs no reset, because it is read
   // only while cell_live is set and every first beat clears it
   always_ff @(posedge clk) begin
-    cell_decided <= !sop && (cell_decided || verdict_valid);
-    if (verdict_valid) begin
+    cell_decided <= !sop && (cell_decided || verdict_live);
+    if (verdict_live) begin
       cell_admitted <= verdict_admit;
     end
   end
@@ -284,11 +289,15 @@ module mcq_admission
       POOL_W'(lost_addresses)
   );
 
+  // An abort in the cycle after a first beat always ends that cell, because
+  // the cell before it has ended by then
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s2_valid <= 1'b0;
+      s2_valid  <= 1'b0;
+      s2_killed <= 1'b0;
     end else begin
-      s2_valid <= s1_valid && !rx_cell.abort;
+      s2_valid  <= s1_valid;
+      s2_killed <= s1_valid && abort_live;
     end
   end
 
@@ -319,11 +328,15 @@ module mcq_admission
   assign s2_lossless_ok = s2_occupancy < s2_ll_credits;
   assign s2_admit = !s2_no_buffer && (s2_lossless ? s2_lossless_ok : s2_lossy_ok);
 
+  // An abort here may belong to a cell in stage 1, but then the stage 2 cell
+  // was killed already when that cell started
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       verdict_valid <= 1'b0;
+      verdict_live  <= 1'b0;
     end else begin
-      verdict_valid <= s2_valid && !rx_cell.abort;
+      verdict_valid <= s2_valid;
+      verdict_live  <= s2_valid && !s2_killed && !abort_live;
     end
   end
 
@@ -339,14 +352,15 @@ module mcq_admission
     end
   end
 
-  assign admit.verdict_valid    = verdict_valid;
+  assign admit.verdict_valid    = verdict_live;
   assign admit.verdict_admit    = verdict_admit;
   assign admit.verdict_lossless = verdict_lossless;
   assign admit.verdict_credit   = verdict_credit;
   assign admit.verdict_vc       = verdict_vc;
   assign admit.verdict_epoch    = verdict_epoch;
 
-  assign refusal_credit         = verdict_valid && !verdict_admit && verdict_credit;
+  // A killed cell returned its credit with the abort
+  assign refusal_credit         = verdict_live && !verdict_admit && verdict_credit;
 
   // The buffer's free record leaves its priority multiplexer late in the
   // cycle, so we take it into flops before it reaches the counters and the
@@ -368,7 +382,7 @@ module mcq_admission
   end
 
   // Stored cells
-  assign admitted_cell = verdict_valid && verdict_admit;
+  assign admitted_cell = verdict_live && verdict_admit;
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin

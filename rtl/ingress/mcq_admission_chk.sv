@@ -12,7 +12,13 @@ module mcq_admission_chk
     input logic                                    abort,
     input logic                                    cell_live,
     input logic                                    cell_decided,
+    input logic                                    s1_valid,
+    input logic                                    s2_valid,
+    input logic                                    s2_killed,
     input logic                                    verdict_valid,
+    input logic                                    verdict_live,
+    input logic                                    verdict_admit,
+    input logic                                    drop_event,
     input logic                                    admitted_cell,
     input logic                                    uncommitted_valid,
     input logic                                    commit_valid,
@@ -51,20 +57,41 @@ module mcq_admission_chk
     end
   end
 
-  // Verdict three cycles after the first beat, unless aborted before
-  verdict_timing :
-  assert property (@(posedge clk) disable iff (!armed || settled != 2'd3) verdict_valid == ($past(
+  // Every cell that reaches admission has passed the port's checks, so each
+  // first beat gets exactly one verdict three cycles later, aborted or not
+  verdict_per_cell :
+  assert property (@(posedge clk) disable iff (!armed || settled != 2'd3) verdict_valid == $past(
+      sop, 3
+  ))
+  else $error("mcq_admission %0d: verdict out of step with the first beat", port_id);
+
+  // Each refusal is counted once, in the next cycle
+  drop_event_per_refusal :
+  assert property (@(posedge clk) disable iff (!armed || settled == 2'd0) drop_event == $past(
+      verdict_valid && !verdict_admit
+  ))
+  else $error("mcq_admission %0d: drop event out of step with the refusals", port_id);
+
+  // The buffer only sees the verdict of a cell not aborted before it
+  verdict_live_timing :
+  assert property (@(posedge clk) disable iff (!armed || settled != 2'd3) verdict_live == ($past(
       sop, 3
   ) && !$past(
       abort, 2
   ) && !$past(
       abort, 1
   )))
-  else $error("mcq_admission %0d: verdict out of step with the first beat", port_id);
+  else $error("mcq_admission %0d: buffer verdict out of step with the first beat", port_id);
 
   verdict_on_live_cell :
-  assert property (@(posedge clk) disable iff (!armed) verdict_valid |-> cell_live && !cell_decided)
+  assert property (@(posedge clk) disable iff (!armed) verdict_live |-> cell_live && !cell_decided)
   else $error("mcq_admission %0d: verdict without an undecided cell", port_id);
+
+  // A later first beat one cycle behind means the abort that came with it
+  // ended the cell in stage 2
+  stage_two_killed :
+  assert property (@(posedge clk) disable iff (!armed) s1_valid && s2_valid |-> s2_killed)
+  else $error("mcq_admission %0d: two live cells in the verdict pipeline", port_id);
 
   // At most one admitted cell is on its way into its queue
   one_uncommitted :
