@@ -43,8 +43,10 @@ module mcq_ingress_buffer_tb;
     longint                       sop_cycle;
     phase_t                       sop_phase;
     longint                       eop_cycle;
+    longint                       kill_cycle;
     int unsigned                  epoch;
     cell_state_e                  state;
+    bit                           refused;
   } cell_t;
 
   typedef struct {
@@ -194,6 +196,7 @@ module mcq_ingress_buffer_tb;
   // Directed cells: class and abort point of each, the phase of the first
   int                                directed_class        [          $];
   int                                directed_abort        [          $];
+  int                                directed_gap          [          $];
   bit                                directed_abort_sop;
   bit                                directed_drop;
   int                                directed_phase;
@@ -230,6 +233,8 @@ module mcq_ingress_buffer_tb;
   bit                                last_verdict_admit;
   bit                                last_verdict_lossless;
   class_t                            last_verdict_class;
+  bit                                last_killed_valid;
+  int unsigned                       last_killed_id;
 
   // Error injection and directed matchings
   int                                corrupt_cell;
@@ -323,6 +328,8 @@ module mcq_ingress_buffer_tb;
   int unsigned                       cells_read;
   int unsigned                       protocol_errors;
   int unsigned                       congestion_drops;
+  int unsigned                       killed_refusals       [     BEATS];
+  int unsigned                       killed_admits;
   int unsigned                       ambiguous_verdicts;
   int unsigned                       drop_credits;
   int unsigned                       aborts_with_sop;
@@ -344,6 +351,9 @@ module mcq_ingress_buffer_tb;
         "cells sent %0d admitted %0d refused %0d (congestion %0d protocol %0d, %0d near a boundary) aborted %0d read %0d",
         cells_sent, cells_admitted, cells_refused, congestion_drops, protocol_errors,
         ambiguous_verdicts, cells_aborted, cells_read);
+    $display("cells killed before their verdict: %0d refused (%0d one cycle, %0d two cycles after the first beat), %0d admitted",
+             killed_refusals[1] + killed_refusals[2], killed_refusals[1], killed_refusals[2],
+             killed_admits);
     $display("drop credits %0d, longest run of matchings on one VOQ %0d, most cells stored %0d",
              drop_credits, max_streak, max_stored);
     $display(
@@ -528,7 +538,7 @@ module mcq_ingress_buffer_tb;
           len_high < scaled(free_low, class_cfg[record_of.info.tclass].alpha_exp) &&
           occ_high < scaled(free_low, class_cfg[record_of.info.tclass].beta_exp);
     end
-    admitted = record_of.state != CELL_REFUSED;
+    admitted = !record_of.refused;
     if (possible != certain) ambiguous_verdicts++;
     if (admitted && !possible) begin
       fail($sformatf(
@@ -664,8 +674,10 @@ module mcq_ingress_buffer_tb;
     end
     record_of.sop_cycle = -1;
     record_of.eop_cycle = -1;
+    record_of.kill_cycle = -1;
     record_of.epoch = epoch;
     record_of.state = CELL_RECEIVING;
+    record_of.refused = 1'b0;
     cells[record_of.id] = record_of;
     return record_of.id;
   endfunction
@@ -725,6 +737,7 @@ module mcq_ingress_buffer_tb;
       drv_abort_with_sop = directed_abort_sop;
       directed_phase = -1;
     end
+    if (directed_gap.size() > 0) drv_gap = directed_gap.pop_front();
     drive_beat(id, 0);
     drove_sop = 1'b1;
     drove_sop_id = id;
@@ -1273,29 +1286,42 @@ module mcq_ingress_buffer_tb;
   task automatic check_verdict();
     int unsigned id;
     bit expect_verdict;
+    bit expect_killed;
     expect_verdict = 1'b0;
+    expect_killed  = 1'b0;
     while (sop_order.size() > 0 && cells[sop_order[0]].sop_cycle < cycle - 3)
       void'(sop_order.pop_front());
     if (sop_order.size() > 0 && cells[sop_order[0]].sop_cycle == cycle - 3) begin
       id = sop_order.pop_front();
       expect_verdict = cells[id].state == CELL_RECEIVING;
+      expect_killed  = cells[id].state == CELL_KILLED;
     end
     if (admit.verdict_valid !== expect_verdict)
       fail("verdict not three cycles after the first beat");
 
-    // Events follow the verdict by one cycle
-    if (events.admission.congestion_drop !== (last_verdict_valid && !last_verdict_admit && !last_verdict_lossless))
-      fail("congestion drop event does not match the verdict");
-    if (events.admission.protocol_err !== (last_verdict_valid && !last_verdict_admit && last_verdict_lossless))
-      fail("protocol error event does not match the verdict");
+    // Events follow the verdict by one cycle. The buffer never sees the
+    // verdict on a cell killed before it, so only its drop event tells.
+    if (last_killed_valid) begin
+      check_killed_verdict();
+    end else begin
+      if (events.admission.congestion_drop !== (last_verdict_valid && !last_verdict_admit && !last_verdict_lossless))
+        fail("congestion drop event does not match the verdict");
+      if (events.admission.protocol_err !== (last_verdict_valid && !last_verdict_admit && last_verdict_lossless))
+        fail("protocol error event does not match the verdict");
+    end
     if ((events.admission.congestion_drop || events.admission.protocol_err) && events.admission.drop_class !== last_verdict_class)
       fail("drop event class");
     if (events.admission.quarantine_drop !== 1'b0) fail("quarantine drop without quarantine");
     last_verdict_valid = admit.verdict_valid;
     last_verdict_admit = admit.verdict_admit;
-    if (!expect_verdict) return;
+    last_killed_valid  = expect_killed;
+    if (!expect_verdict && !expect_killed) return;
     last_verdict_lossless = cells[id].info.lossless;
     last_verdict_class = cells[id].info.tclass;
+    if (expect_killed) begin
+      last_killed_id = id;
+      return;
+    end
 
     if (admit.verdict_admit) begin
       cells[id].state = CELL_ADMITTED;
@@ -1303,10 +1329,39 @@ module mcq_ingress_buffer_tb;
       record(EV_ADMIT, id, cells[id].info.tclass, cells[id].queue_index, cells[id].info.lossless);
     end else begin
       cells[id].state = CELL_REFUSED;
+      cells[id].refused = 1'b1;
       cells_refused++;
       if (cells[id].info.lossless) protocol_errors++;
       else congestion_drops++;
       cell_ended(id);
+    end
+    decision_checks.push_back(id);
+  endtask
+
+  // A cell killed one or two cycles after its first beat is still counted
+  // when refused. It returned its credit at the abort and is never stored, so
+  // an admit leaves the model as it is.
+  task automatic check_killed_verdict();
+    int unsigned id;
+    longint distance;
+    bit refused;
+    id = last_killed_id;
+    distance = cells[id].kill_cycle - cells[id].sop_cycle;
+    if (distance < 1 || distance > 2)
+      fail($sformatf("cell %0d killed %0d cycles after its first beat without a verdict", id,
+                     distance));
+    refused = events.admission.congestion_drop || events.admission.protocol_err;
+    if (refused && events.admission.protocol_err !== cells[id].info.lossless)
+      fail($sformatf("cell %0d killed before its verdict: wrong drop event", id));
+    if (events.admission.congestion_drop && events.admission.protocol_err)
+      fail($sformatf("cell %0d killed before its verdict: two drop events", id));
+    cells[id].refused = refused;
+    if (refused) begin
+      killed_refusals[distance]++;
+      if (cells[id].info.lossless) protocol_errors++;
+      else congestion_drops++;
+    end else begin
+      killed_admits++;
     end
     decision_checks.push_back(id);
   endtask
@@ -1318,6 +1373,7 @@ module mcq_ingress_buffer_tb;
       id = drove_abort_id;
       cells_aborted++;
       aborted_sop_phase = cells[id].sop_phase;
+      cells[id].kill_cycle = cycle;
       case (cells[id].state)
         CELL_RECEIVING: begin
           cells[id].state = CELL_KILLED;
@@ -1912,6 +1968,7 @@ module mcq_ingress_buffer_tb;
     late_claim = 1'b0;
     force_claim_class = -1;
     last_verdict_valid = 1'b0;
+    last_killed_valid = 1'b0;
     idle_left = 0;
   endfunction
 
@@ -2274,6 +2331,102 @@ module mcq_ingress_buffer_tb;
     profile.issue = 1;
     run_for(run_cycles / 2);
     drain("end");
+  endtask
+
+  // Admission counts against the model
+  task automatic check_admission_counts(string where);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (int'(u_admission.occupancy[c]) != occ_model[c])
+        fail($sformatf("%s: class %0d holds %0d cells in admission, %0d in the model", where, c,
+                       u_admission.occupancy[c], occ_model[c]));
+    end
+    if (int'(u_admission.lossy_stored) != lossy_model)
+      fail($sformatf("%s: %0d lossy cells in admission, %0d in the model", where,
+                     u_admission.lossy_stored, lossy_model));
+  endtask
+
+  // Cells of one class cut on beat 1 one to four cycles after their first
+  // beat, each followed by a whole cell of the class, either after the abort
+  // or with its first beat in the abort cycle
+  task automatic abort_round(class_t cut_class, bit drain_each);
+    for (int gap = 0; gap < 4; gap++) begin
+      for (int with_sop = 0; with_sop < 2; with_sop++) begin
+        string where;
+        where = $sformatf("class %0d cut %0d cycles after its first beat, abort %s the next cell",
+                          cut_class, gap + 1, (with_sop != 0) ? "with" : "before");
+        directed_class.push_back(int'(cut_class));
+        directed_class.push_back(int'(cut_class));
+        directed_abort.push_back(1);
+        directed_abort.push_back(0);
+        directed_gap.push_back(gap);
+        directed_gap.push_back(0);
+        directed_abort_sop = with_sop != 0;
+        profile.send = 1;
+        while (directed_class.size() > 0) @(posedge clk);
+        profile.send = 0;
+        while (drv_active) @(posedge clk);
+        repeat (8) @(posedge clk);
+        if (drain_each) begin
+          drain(where);
+          check_admission_counts(where);
+        end
+      end
+    end
+  endtask
+
+  // Verdicts on cells that a framing error ends before the verdict. Refused
+  // ones are counted like any refusal, admitted ones are never stored, and
+  // every one returns its credit once.
+  task automatic test_early_abort();
+    int unsigned congestion_before;
+    int unsigned protocol_before;
+    int unsigned refusals_before[BEATS];
+    int unsigned admits_before;
+    class_cfg[0].alpha_exp  = -4'sd8;
+    class_cfg[7].lossless   = 1'b1;
+    class_cfg[7].ll_credits = IB_COUNT_W'(4);
+    apply_config();
+    run_for(4);
+    set_port_up(1'b1);
+    settle("advertisement");
+    profile.dest_focus = 1;
+
+    // Room in the queue and the reserve, so every cut cell is admitted
+    admits_before = killed_admits;
+    abort_round(class_t'(0), 1'b1);
+    abort_round(class_t'(7), 1'b1);
+    if (killed_admits - admits_before != 8)
+      fail($sformatf("%0d cells admitted after an early abort, 8 driven",
+                     killed_admits - admits_before));
+
+    // The queue of class 0 at its limit of three cells and the reserve of
+    // class 7 used up, so every cell is refused. The sender overruns its
+    // credits from here on.
+    profile.overrun_percent = 100;
+    send_cells(3, 1, 0);
+    send_cells(4, 1, 7);
+    if (occ_model[0] != 3 || occ_model[7] != 4)
+      fail($sformatf("%0d class 0 and %0d class 7 cells stored, 3 and 4 sent", occ_model[0],
+                     occ_model[7]));
+    congestion_before = congestion_drops;
+    protocol_before = protocol_errors;
+    refusals_before = killed_refusals;
+    abort_round(class_t'(0), 1'b0);
+    abort_round(class_t'(7), 1'b0);
+    profile.overrun_percent = 0;
+    settle("refused after an early abort");
+    check_admission_counts("refused after an early abort");
+    if (congestion_drops - congestion_before != 16 || protocol_errors - protocol_before != 16)
+      fail($sformatf("%0d congestion drops and %0d protocol errors for 16 and 16 refused cells",
+                     congestion_drops - congestion_before, protocol_errors - protocol_before));
+    for (int distance = 1; distance <= 2; distance++) begin
+      if (killed_refusals[distance] - refusals_before[distance] != 4)
+        fail($sformatf("%0d refusals of cells killed %0d cycles after the first beat, 4 driven",
+                       killed_refusals[distance] - refusals_before[distance], distance));
+    end
+    profile.dest_focus = -1;
+    drain("end");
+    check_admission_counts("end");
   endtask
 
   task automatic test_ecc();
@@ -3170,6 +3323,7 @@ module mcq_ingress_buffer_tb;
       "credits": test_credits();
       "ecc": test_ecc();
       "thresholds": test_thresholds();
+      "early_abort": test_early_abort();
       "mcast": test_mcast();
       "order": test_order();
       "flush_drain": test_flush_drain();

@@ -256,3 +256,21 @@ ingress_buffer_free_list_run_p8_FILES := $(INGRESS_BUFFER_FILES)
 ingress_buffer_free_list_run_p8_CPP :=
 ingress_buffer_free_list_run_p8_DEFINES := MCQ_NUM_PORTS=8
 ingress_buffer_free_list_run_p8_ARGS := +test=free_list_run +seed=free_list_run_8p +verilator+quiet
+
+# Cells cut one to four cycles after their first beat, admitted and refused,
+# alone or with the next first beat in the abort cycle
+UNIT_TESTS += ingress_buffer_early_abort_p4
+ingress_buffer_early_abort_p4_BUILD := ingress/buffer_p4
+ingress_buffer_early_abort_p4_TOP := mcq_ingress_buffer_tb
+ingress_buffer_early_abort_p4_FILES := $(INGRESS_BUFFER_FILES)
+ingress_buffer_early_abort_p4_CPP :=
+ingress_buffer_early_abort_p4_DEFINES := MCQ_NUM_PORTS=4
+ingress_buffer_early_abort_p4_ARGS := +test=early_abort +seed=early_abort_4p +verilator+quiet
+
+UNIT_TESTS += ingress_buffer_early_abort_p8
+ingress_buffer_early_abort_p8_BUILD := ingress/buffer_p8
+ingress_buffer_early_abort_p8_TOP := mcq_ingress_buffer_tb
+ingress_buffer_early_abort_p8_FILES := $(INGRESS_BUFFER_FILES)
+ingress_buffer_early_abort_p8_CPP :=
+ingress_buffer_early_abort_p8_DEFINES := MCQ_NUM_PORTS=8
+ingress_buffer_early_abort_p8_ARGS := +test=early_abort +seed=early_abort_8p +verilator+quiet
