@@ -9,10 +9,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/mcq_pkg.sv"
 // it in the generated model, so the RTL name is kept.
 lint_off -rule SYMRSVDWORD -file "*rtl/if/mcq_cell_if.sv" -match "*abort*"
 
-// The multicast scheduler and the queue-proportional starter are not in this
-// build, so the engine's early-allocation summary, the snapshot's queue
-// counts and the starter and multicast-weight fields of the global
-// configuration have no reader yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mcq_mcast_if.sv" -match "*early_uc_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mcq_snapshot_if.sv" -match "*req_count*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mcq_cfg_if.sv" -match "*glb*"
+// The register block feeds the port state machines from its own copy of
+// the global configuration, so no unit reads port_up_min, the low 16 bits
+// of glb. The match names those bits alone, so a field that loses its
+// reader still warns.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mcq_cfg_if.sv" -match "*: 'glb'[15:0]"
