@@ -25,15 +25,18 @@ cpu=$(awk 'NR == 2 { gsub(/[ms]/, " "); printf "%.1f", $1 * 60 + $2 + $3 * 60 + 
 # Verilator's own closing report lines start with "- " and are not the test's
 last_line=$(grep -v '^- ' run.log | sed '/^[[:space:]]*$/d' | tail -n 1)
 
+# The first error is a testbench ERROR or FAIL line or a Verilator %Error or
+# %Fatal line, which is how a design assertion reports
+first_error=$(grep -m 1 -E '^(ERROR|FAIL) |%(Error|Fatal)' run.log | tr '|' '/')
+short_figures=$(sed -n -e 's/^ERROR figure \([a-z0-9_]*\): .*/\1/p' run.log | sort -u | xargs)
+
 if [ $exit_code -eq 124 ] || [ $exit_code -eq 137 ]; then
   outcome="TIMEOUT after $timeout_seconds s"
-elif [ $exit_code -ne 0 ]; then
-  outcome="FAIL exit code $exit_code"
-elif [ "$last_line" != "PASS $name" ]; then
-  outcome="FAIL last line is not 'PASS $name'"
+elif [ $exit_code -ne 0 ] || [ "$last_line" != "PASS $name" ]; then
+  outcome="FAIL exit code $exit_code: ${first_error:-no error line}"
 else
   outcome="PASS"
 fi
 
-echo "$outcome|$elapsed|$cpu" > result
+echo "$outcome|$elapsed|$cpu|$short_figures" > result
 echo "${outcome%% *} $name"

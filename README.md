@@ -110,11 +110,18 @@ missing Debian package and runs three steps, each with one job slot per core:
 | `synth` | Yosys and OpenSTA timing of every unit at 32 ports on ASAP7 (`syn/README.rst`) | no |
 | `pnr`, `gate-sim` | OpenROAD layout unit by unit, and the gate-level test of the 4-port top in Icarus (`syn/pnr/README.rst`) | no |
 
-A test that fails because of a known design problem is listed in
-`dv/known_failing.txt`. It still runs and is reported, and it does not fail
-the target. Every bound checker holds its assertions off until it has seen
-its reset, and every testbench then fails on the first assertion that fires.
-The testbench is described in `dv/top/README.rst`.
+A test that misses a performance figure because of a known design problem
+is listed in `dv/known_failing.txt`, with the figures it may miss and a
+reason (`review_mixed_sequence figure=delivered_share,saturated_rate # ...`).
+Such a test checks its figures after every other check and prints each one
+that falls short as an error line of its own (`ERROR figure saturated_rate:
+0.8160 below 0.9950`). `dv/run_test.sh` records the first error line of every
+run. A listed test that fails is accepted only when that line is a shortfall
+of a named figure and every figure that fell short is named. Any other first
+error, a crash, a time-out or a missing result fails the target, and a listed
+test that passes is reported. Every bound checker holds its assertions off
+until it has seen its reset, and every testbench then fails on the first
+assertion that fires. The testbench is described in `dv/top/README.rst`.
 
 ## Measured results
 
@@ -195,7 +202,7 @@ the same bench on the RTL.
   cell) at 0.791 and 86.8 %. A trace of the first shows that a snapshot count kept
   as "two or more" holds the flow at 16 cycles per three cells
   (`doc/design_review.rst`, after row 36); counting up to three was not
-  tried. On 32 ports the diagonal pattern with 50 % multicast cells delivers every copy after the drain but only 92.0 % of a 0.95 load by the end of a 2,000-slot window (`perf_tput_diagonal_mc50_short`), and the same mix on 8 ports (`perf_tput_diagonal_mc50_p8`) was last run on an earlier RTL, where it delivered 88.9 %.
+  tried. On 32 ports the diagonal pattern with 50 % multicast cells delivers every copy after the drain but only 92.0 % of a 0.95 load by the end of a 2,000-slot window (`perf_tput_diagonal_mc50_short`), and the same mix on 8 ports (`perf_tput_diagonal_mc50_p8`) delivers 93.0 % after the drain and 92.7 % by the window end.
 - The match engine misses 2.353 ns at 32 ports by 1,339.2 ps in unit
   synthesis (at commit c507038). Every failing path runs through the
   late-fill unicast step in the issue build cycle; `syn/README.rst` names
