@@ -3,7 +3,8 @@ interface mcq_cell_if;
   import mcq_pkg::*;
 
   // Beat stream. Exactly four beats per cell, idle cycles allowed anywhere.
-  // info is valid with beat_sop.
+  // info is valid with beat_sop and held to beat_eop, except that fanout may
+  // lose outputs until then. Its value with beat_eop is final.
   logic              beat_valid;
   logic              beat_sop;
   logic              beat_eop;

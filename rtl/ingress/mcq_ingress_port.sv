@@ -4,7 +4,9 @@
 // interface two cycles after it was on the pins. The framer is idle between
 // cells, in a cell while beats 1 to 3 are due, or hunting for the next SOP
 // after an error. A cell that fails a check is dropped whole and owes its
-// sender one credit, and a forwarded cell killed by framing is aborted.
+// sender one credit, and a forwarded cell killed by framing is aborted. The
+// fanout of a forwarded multicast cell loses every output whose port_up is
+// low in any cycle up to its last beat, so it is final only with that beat.
 module mcq_ingress_port
   import mcq_pkg::*;
 (
@@ -205,15 +207,23 @@ module mcq_ingress_port
     end
   end
 
-  // Info is held from the first beat to the last
+  // Info is held from the first beat to the last, except that the fanout
+  // drops outputs that go down while the cell arrives, idle cycles included
   always_ff @(posedge clk) begin
     if (forward_start) begin
       rx_cell.info.mcast    <= hdr_mcast;
       rx_cell.info.dest     <= hdr_dest[PORT_W-1:0];
-      rx_cell.info.fanout   <= live_fanout;
       rx_cell.info.tclass   <= mapped_class;
       rx_cell.info.vc       <= pin_vc;
       rx_cell.info.lossless <= mapped_lossless;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (forward_start) begin
+      rx_cell.info.fanout <= live_fanout;
+    end else if (in_cell && cell_forwarding) begin
+      rx_cell.info.fanout <= rx_cell.info.fanout & pin_port_up;
     end
   end
 

@@ -5,6 +5,7 @@ bind mcq_ingress_port mcq_ingress_port_chk u_ingress_port_chk (
     .pin_valid        (pin_valid),
     .pin_sop          (pin_sop),
     .own_up           (own_up),
+    .pin_port_up      (pin_port_up),
     .frame_idle       (frame_state == FRAME_IDLE),
     .frame_in_cell    (frame_state == FRAME_IN_CELL),
     .frame_hunt       (frame_state == FRAME_HUNT),

@@ -7,6 +7,7 @@ module mcq_ingress_port_chk
     input logic                         pin_valid,
     input logic                         pin_sop,
     input logic                         own_up,
+    input port_mask_t                   pin_port_up,
     input logic                         frame_idle,
     input logic                         frame_in_cell,
     input logic                         frame_hunt,
@@ -87,11 +88,37 @@ module mcq_ingress_port_chk
   a_abort_inside_cell :
   assert property (@(posedge clk) disable iff (!armed) abort |-> out_in_cell);
 
+  // The fanout only loses outputs, and never keeps one that was down on the
+  // pins in a cycle of its cell
+  cell_info_t info_fixed;
+  port_mask_t last_fanout;
+  port_mask_t last_pin_up;
+  logic       last_in_cell;
+
+  always_comb begin
+    info_fixed = info;
+    info_fixed.fanout = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    last_fanout  <= info.fanout;
+    last_pin_up  <= pin_port_up;
+    last_in_cell <= frame_in_cell && cell_forwarding;
+  end
+
   a_info_stable :
   assert property (@(posedge clk) disable iff (!armed)
     out_in_cell && !(beat_valid && beat_sop) |-> $stable(
-      info
+      info_fixed
   ));
+
+  a_fanout_narrows :
+  assert property (@(posedge clk) disable iff (!armed)
+    out_in_cell && !(beat_valid && beat_sop) |-> (info.fanout & ~last_fanout) == '0);
+
+  a_fanout_down_removed :
+  assert property (@(posedge clk) disable iff (!armed)
+    last_in_cell |-> (info.fanout & ~last_pin_up) == '0);
 
   // One credit or one forwarded cell per SOP taken while the port was up
   a_sop_disposed_once :

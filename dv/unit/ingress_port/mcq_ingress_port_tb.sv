@@ -40,8 +40,11 @@ module mcq_ingress_port_tb;
     class_mask_t                         lossless;
   } port_view_t;
 
+  // info is as shown with the first beat, and final_fanout as shown with the
+  // last, after outputs that went down during the cell were removed
   typedef struct packed {
     cell_info_t                   info;
+    port_mask_t                   final_fanout;
     logic [BEATS-1:0][DATA_W-1:0] data;
     logic [BEATS-1:0][31:0]       edge_number;
     int unsigned                  beats;
@@ -111,6 +114,7 @@ module mcq_ingress_port_tb;
   bit                  start_after_reset;
   port_mask_t          port_up;
   port_view_t          view;
+  port_mask_t          sending_fanout;
 
   // Pin values of the previous edge, for the model
   bit                  prev_rst_n;
@@ -145,6 +149,8 @@ module mcq_ingress_port_tb;
   int unsigned         cover_back_to_back;
   int unsigned         cover_gaps_in_cell;
   int unsigned         cover_up_fell_in_cell;
+  int unsigned         cover_fanout_narrowed;
+  int unsigned         cover_fanout_emptied;
   int unsigned         last_sop_edge;
 
   task automatic fail(string reason);
@@ -383,6 +389,7 @@ module mcq_ingress_port_tb;
       model_cell.info.mcast = header[HDR_TYPE_BIT];
       model_cell.info.dest = dest[PORT_W-1:0];
       model_cell.info.fanout = fanout;
+      model_cell.final_fanout = fanout;
       model_cell.info.tclass = mapped;
       model_cell.info.vc = vc;
       model_cell.info.lossless = lossless;
@@ -430,6 +437,10 @@ module mcq_ingress_port_tb;
               expected_cells.push_back(model_cell);
               expected.forwarded++;
               if (model_cell.info.mcast) cover_mcast_forwarded++;
+              if (model_cell.info.mcast && model_cell.final_fanout != model_cell.info.fanout) begin
+                cover_fanout_narrowed++;
+                if (model_cell.final_fanout == '0) cover_fanout_emptied++;
+              end
               if (!up[port_id]) cover_up_fell_in_cell++;
             end
             model_forwarding = 1'b0;
@@ -477,6 +488,14 @@ module mcq_ingress_port_tb;
     if (got.info != want.info) begin
       fail($sformatf("cell info %h, expected %h", got.info, want.info));
     end
+    if (!want.aborted && got.final_fanout != want.final_fanout) begin
+      fail($sformatf(
+           "fanout %h at the last beat (edge %0d), expected %h",
+           got.final_fanout,
+           edge_count,
+           want.final_fanout
+           ));
+    end
     for (int b = 0; b < int'(want.beats); b++) begin
       if (got.data[b] != want.data[b])
         fail($sformatf("beat %0d data differs at edge %0d", b, edge_count));
@@ -520,6 +539,7 @@ module mcq_ingress_port_tb;
         fail($sformatf("beat outside a cell at edge %0d", edge_count));
       end
       if (seen_cell.beats >= BEATS) fail($sformatf("fifth beat at edge %0d", edge_count));
+      seen_cell.final_fanout = rx_cell.info.fanout;
       seen_cell.data[seen_cell.beats] = rx_cell.beat_data;
       seen_cell.edge_number[seen_cell.beats] = edge_count;
       seen_cell.beats++;
@@ -572,6 +592,7 @@ module mcq_ingress_port_tb;
 
     port_id = port_t'($urandom() % NUM_PORTS);
     port_up = '1;
+    sending_fanout = '0;
     randomize_view();
     cfg.glb = '0;
     cfg.cls = '0;
@@ -603,6 +624,11 @@ module mcq_ingress_port_tb;
     edge_count++;
 
     if (edge_count > 1) monitor_edge();
+
+    // A forwarded cell loses every output that is down in a cycle of the
+    // cell, idle cycles and its last beat included
+    if (prev_rst_n && rst_n && model_forwarding && model_state == MODEL_IN_CELL)
+      model_cell.final_fanout &= prev_port_up;
 
     // The port takes a beat when core reset is off at its edge and the next
     if (prev_valid && prev_rst_n && rst_n)
@@ -654,6 +680,13 @@ module mcq_ingress_port_tb;
       port_up[port_id] = 1'b0;
     end
     if (chance(1)) port_up[$urandom()%NUM_PORTS] = chance(70);
+    // Now and then an output of the multicast cell being sent goes down
+    if (sending_fanout != '0 && pending.size() > 0 && !pending[0].sop && chance(2)) begin
+      int unsigned pick;
+      pick = $urandom() % NUM_PORTS;
+      for (int k = 0; k < NUM_PORTS && !sending_fanout[pick]; k++) pick = (pick + 1) % NUM_PORTS;
+      port_up[pick] = 1'b0;
+    end
     cfg.port_up <= port_up;
     if ($urandom() % 2000 == 0) begin
       randomize_view();
@@ -675,6 +708,9 @@ module mcq_ingress_port_tb;
     if (drive_beat) begin
       if (pending.size() == 0) add_item();
       beat = pending.pop_front();
+      if (beat.sop) begin
+        sending_fanout = beat.data[HDR_TYPE_BIT] ? beat.data[HDR_FANOUT_LSB+:NUM_PORTS] : '0;
+      end
       rx_valid <= 1'b1;
       rx_sop   <= beat.sop;
       rx_eop   <= beat.eop;
@@ -743,7 +779,8 @@ module mcq_ingress_port_tb;
     $display("nodest %0d (range %0d, port down %0d, fanout %0d) resets %0d, port fell in cell %0d",
              seen.nodest, cover_nodest_range, cover_nodest_down, cover_nodest_fanout, resets_done,
              cover_up_fell_in_cell);
-    $display("idle cycles inside cells %0d", cover_gaps_in_cell);
+    $display("idle cycles inside cells %0d, multicast fanout narrowed in cell %0d (emptied %0d)",
+             cover_gaps_in_cell, cover_fanout_narrowed, cover_fanout_emptied);
 
     // Every rule must have been exercised
     if (seen.forwarded == 0 || cover_mcast_forwarded == 0 || seen.aborted == 0 ||
@@ -751,7 +788,7 @@ module mcq_ingress_port_tb;
         cover_class_vc == 0 || seen.disabled == 0 || cover_nodest_down == 0 ||
         cover_nodest_fanout == 0 || (NUM_PORTS < 32 && cover_nodest_range == 0) ||
         resets_done < 2 || cover_back_to_back < 100 || cover_up_fell_in_cell == 0 ||
-        cover_gaps_in_cell == 0) begin
+        cover_gaps_in_cell == 0 || cover_fanout_narrowed == 0 || cover_fanout_emptied == 0) begin
       fail("a stimulus class was not exercised");
     end
     passed = 1'b1;
