@@ -537,9 +537,9 @@ if its first beat left before ``port_up`` fell it completes, and otherwise it
 is discarded and counted in ``FLUSH_DROPS`` of ``p`` and its class. When
 ``PORT_STATUS.DISABLED`` reads one, every flush drop of the sequence has been
 counted, so a counter read started after that includes them all. The
-exception is a copy for ``p`` of a multicast cell that is still behind the
-head of its queue, which is counted when the cell reaches the head (see
-"Multicast").
+exceptions are copies for ``p`` of multicast cells that are still arriving or
+still behind the head of their queue, which are counted with the cell's last
+beat or when the cell reaches the head (see "Multicast").
 
 Setting ``PORT_CTRL.ENABLE`` again during the sequence does not shorten it.
 The port comes back up only from step 4, once it is enabled and ``port_up``
@@ -588,13 +588,17 @@ so a back-pressured output never holds up the copies to the others. A cell
 leaves its multicast queue, and the next cell of the queue can be scheduled,
 only once a copy has been scheduled for every output it still names.
 
-An output of the fanout whose ``port_up`` is low in any cycle from the
-cell's first beat on the pins to its last gets no copy, even when the port is
-up again by the last beat. Neither does an output that is down when the cell
-reaches the head of its queue, or that goes down before its copy is
-scheduled. The
-missing copy is counted once in ``FLUSH_DROPS`` of the input and class. A
-port that comes up again while the cell waits does not get the copy back.
+An output of the fanout whose ``port_up`` is low in any cycle from the cell's
+first beat on the pins to its last gets no copy, even when the port is up
+again by the last beat. Neither does an output that is down when the cell
+reaches the head of its queue, or that goes down before its copy is scheduled.
+The missing copy is counted once in ``FLUSH_DROPS`` of the input and class. A
+copy lost during arrival is counted with the cell's last beat, which can come
+after ``PORT_STATUS.DISABLED`` is set. A cell that loses every output after
+its first beat has passed the checks of "Errors and drops", so it is admitted
+and stored as usual and then freed without being sent, and each output it lost
+adds one to ``FLUSH_DROPS``. A port that comes up again while the cell waits
+does not get the copy back.
 This holds for every cell queued when the port is disabled, including those
 still behind the head of their queue. The input notes, for each class and
 output, how many queued multicast cells name the disabled output, and each of
@@ -1260,7 +1264,8 @@ cycles after the event's cycle at the pins:
 
 The flush drops of a disable sequence are included in a read that starts
 after ``PORT_STATUS.DISABLED`` reads one, except the multicast copies counted
-later at the head of their queue (see "Port disable"). The other
+later, with the last beat of their cell or at the head of its queue (see
+"Port disable"). The other
 events (``QUARANTINE_DROPS`` of a reclaim walk, ``OQ_POISON_DROPS``,
 ``EGRESS_POISON_DROPS`` and ``ECC_CORRECTED``) are timed from events
 inside the switch, and "Register timing" gives their bounds.

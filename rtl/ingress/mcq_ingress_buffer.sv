@@ -162,7 +162,7 @@ module mcq_ingress_buffer
   flush_count_t                                    flush_drop_count;
   logic                                            cell_start;
   logic                                            cell_complete;
-  port_mask_t                                      cell_stripped;
+  logic                                            advance_spent;
 
   assign verdict_attr.lossless = admit.verdict_lossless;
   assign verdict_attr.credit   = admit.verdict_credit;
@@ -465,7 +465,7 @@ module mcq_ingress_buffer
   assign cell_start    = rx_cell.beat_valid && rx_cell.beat_sop;
   assign cell_complete = rx_cell.beat_valid && rx_cell.beat_eop && !rx_cell.beat_sop
       && !rx_cell.abort;
-  assign cell_stripped = rx_cell.beat_data[HDR_FANOUT_LSB+:NUM_PORTS] & ~rx_cell.info.fanout;
+  assign advance_spent = mcast_head.head_fanout[mcast_head.advance_class] == '0;
 
   mcq_ingress_flush u_flush (
       .clk                (clk),
@@ -477,7 +477,8 @@ module mcq_ingress_buffer
       .cell_start_unicast (!rx_cell.info.mcast),
       .cell_start_dest    (rx_cell.info.dest),
       .cell_start_class   (rx_cell.info.tclass),
-      .cell_start_stripped(cell_stripped),
+      .cell_start_fanout  (rx_cell.beat_data[HDR_FANOUT_LSB+:NUM_PORTS]),
+      .cell_fanout        (rx_cell.info.fanout),
       .cell_admitted      (admit.verdict_valid && admit.verdict_admit),
       .cell_complete      (cell_complete),
       .cell_end           (rx_cell.abort || cell_complete),
@@ -486,6 +487,7 @@ module mcq_ingress_buffer
       .enqueue_valid      (order_enqueue_valid),
       .enqueue_mcast      (order_enqueue.mcast),
       .enqueue_class      (order_enqueue.tclass),
+      .enqueue_fanout     (order_enqueue.fanout),
       .dequeue_valid      (order_dequeue_valid),
       .dequeue_class      (dequeue_class),
       .issue_here         (issue.valid && issue.by_input[port_id].valid
@@ -499,6 +501,11 @@ module mcq_ingress_buffer
       .remove_valid       (mcast_head.remove_valid),
       .remove_class       (mcast_head.remove_class),
       .remove_outputs     (mcast_head.remove_outputs),
+      .advance_valid      (mcast_head.advance_valid),
+      .advance_class      (mcast_head.advance_class),
+      .advance_spent      (advance_spent),
+      .release_valid      (release_mcast),
+      .release_class      (release_queue[CLASS_W-1:0]),
       .reinit             (reinit),
       .drop_class         (flush_drop_class),
       .drop_count         (flush_drop_count)

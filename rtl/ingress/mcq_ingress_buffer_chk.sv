@@ -85,7 +85,12 @@ module mcq_ingress_buffer_chk
     // cells of the watched VOQ
     input logic                          mcast_enqueue,
     input issue_out_t [NUM_PORTS-1:0]    issue_by_output,
-    input ib_addr_t                      mcast_issue_addr
+    input ib_addr_t                      mcast_issue_addr,
+
+    // Multicast enqueues against the columns drained by a port disable
+    input port_mask_t mcast_enqueue_fanout,
+    input port_mask_t port_up,
+    input port_mask_t drain_columns
 );
 
   // Assertions armed after reset
@@ -403,6 +408,36 @@ module mcq_ingress_buffer_chk
   else
     $error(
         "mcq_ingress_buffer %0d: VOQ %0d took %0d out of order", port_id, watch_voq, dequeue_addr
+    );
+
+  // The order unit notes how many multicast cells name a drained output from
+  // its enqueue count, so every cell that still names the output must be
+  // enqueued before the drain. A cell keeps an output only if its port was up
+  // up to the cell's last beat, and the drain starts FLUSH_DRAIN_CYCLES after
+  // port_up falls. A column counts as noted from its drain until the port is
+  // up again.
+  port_mask_t column_noted;
+  port_mask_t noted_now;
+
+  assign noted_now = column_noted | (drain_columns & ~port_up);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      column_noted <= '0;
+    end else begin
+      column_noted <= noted_now & ~port_up;
+    end
+  end
+
+  mcast_enqueue_before_notes :
+  assert property (@(posedge clk) disable iff (!armed)
+      mcast_enqueue |-> (mcast_enqueue_fanout & noted_now) == '0)
+  else
+    $error(
+        "mcq_ingress_buffer %0d: multicast cell for outputs %h enqueued after the notes of %h",
+        port_id,
+        mcast_enqueue_fanout,
+        noted_now
     );
 
   // Port flush

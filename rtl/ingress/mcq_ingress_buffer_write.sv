@@ -4,8 +4,9 @@
 // the cycle after it is placed there, so the verdict and the framing reach
 // only flops. A beat that would meet the wrong parity waits one cycle in the
 // skid register, and the beat after it then always finds its bank free. A
-// cell takes its address with its first beat and is committed to its queue
-// in the cycle after its last beat is written.
+// cell takes its address with its first beat and is committed to its queue,
+// with the fanout shown on its last beat, in the cycle after that beat is
+// written.
 module mcq_ingress_buffer_write
   import mcq_pkg::*;
   import mcq_ingress_buffer_pkg::*;
@@ -197,11 +198,13 @@ module mcq_ingress_buffer_write
 
   always_ff @(posedge clk) begin
     if (sop) begin
-      cell_addr   <= new_addr;
-      cell_queue  <= queue_of(rx_cell.info.mcast, rx_cell.info.dest, rx_cell.info.tclass);
-      cell_mcast  <= rx_cell.info.mcast;
+      cell_addr  <= new_addr;
+      cell_queue <= queue_of(rx_cell.info.mcast, rx_cell.info.dest, rx_cell.info.tclass);
+      cell_mcast <= rx_cell.info.mcast;
+      cell_class <= rx_cell.info.tclass;
+    end
+    if (rx_cell.beat_valid) begin
       cell_fanout <= rx_cell.info.fanout;
-      cell_class  <= rx_cell.info.tclass;
     end
     if (verdict_valid) begin
       cell_attr <= verdict_attr;
@@ -226,7 +229,7 @@ module mcq_ingress_buffer_write
       commit.addr <= skid_take ? skid_addr : beat_addr;
       commit.queue_index <= cell_queue;
       commit.mcast <= cell_mcast;
-      commit.fanout <= cell_fanout;
+      commit.fanout <= skid_take ? cell_fanout : rx_cell.info.fanout;
       commit.tclass <= cell_class;
       commit.attr <= cell_decided ? cell_attr : verdict_attr;
     end

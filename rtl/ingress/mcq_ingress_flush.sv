@@ -6,11 +6,11 @@
 // drained cell. Request aggregation leaves such a cycle in every few
 // matchings while a flush lasts. Outputs taken from multicast cells because
 // their port is down are counted here too, both those the ingress port strips
-// from the fanout of an arriving cell and those the multicast scheduler
-// removes from a head. The counts are kept per class and sent one class per
-// cycle, each as a whole count, so the count after a clear takes one cycle
-// per class. A done bit rises once its part is finished and every count has
-// been sent.
+// from the fanout of an arriving cell (once its last beat is in) and those
+// the multicast scheduler removes from a head. The counts are kept per class
+// and sent one class per cycle, each as a whole count, so the count after a
+// clear takes one cycle per class. A done bit rises once its part is finished
+// and every count has been sent.
 module mcq_ingress_flush
   import mcq_pkg::*;
   import mcq_ingress_buffer_pkg::*;
@@ -27,19 +27,21 @@ module mcq_ingress_flush
     input logic       cell_start_unicast,
     input port_t      cell_start_dest,
     input class_t     cell_start_class,
-    input port_mask_t cell_start_stripped,
+    input port_mask_t cell_start_fanout,
+    input port_mask_t cell_fanout,
     input logic       cell_admitted,
     input logic       cell_complete,
     input logic       cell_end,
 
     // Queue contents
-    input len_t   [NUM_VOQ-1:0] voq_len,
-    input len_t   [NUM_MCQ-1:0] mcast_len,
-    input logic                 enqueue_valid,
-    input logic                 enqueue_mcast,
-    input class_t               enqueue_class,
-    input logic                 dequeue_valid,
-    input class_t               dequeue_class,
+    input len_t       [NUM_VOQ-1:0] voq_len,
+    input len_t       [NUM_MCQ-1:0] mcast_len,
+    input logic                     enqueue_valid,
+    input logic                     enqueue_mcast,
+    input class_t                   enqueue_class,
+    input port_mask_t               enqueue_fanout,
+    input logic                     dequeue_valid,
+    input class_t                   dequeue_class,
 
     // Drain through the dequeue path
     // A unicast issue for this input, which takes the dequeue stage
@@ -51,10 +53,16 @@ module mcq_ingress_flush
     input  class_t     drain_drop_class,
     output port_mask_t drain_columns,
 
-    // Outputs removed from multicast residues
+    // Outputs removed from multicast residues, heads that leave, and the
+    // release of a quarantined multicast queue, which empties it
     input logic       remove_valid,
     input class_t     remove_class,
     input port_mask_t remove_outputs,
+    input logic       advance_valid,
+    input class_t     advance_class,
+    input logic       advance_spent,
+    input logic       release_valid,
+    input class_t     release_class,
 
     // Clear of the whole buffer and of admission
     output logic reinit,
@@ -92,7 +100,8 @@ module mcq_ingress_flush
   logic                          open_unicast;
   port_t                         open_dest;
   class_t                        open_class;
-  logic        [  REMOVED_W-1:0] open_stripped;
+  port_mask_t                    open_fanout;
+  port_mask_t                    arrival_stripped;
   logic                          open_admitted;
   logic                          stripped_valid;
   class_t                        stripped_class;
@@ -102,8 +111,9 @@ module mcq_ingress_flush
   logic                          write_quiet;
   logic                          column_quiet;
 
-  // Unicast cells per class
+  // Unicast cells per class, and multicast cells queued with no output left
   len_t        [NUM_CLASSES-1:0] class_cells;
+  len_t        [NUM_CLASSES-1:0] spent_cells;
 
   // Drain choice
   logic        [    NUM_VOQ-1:0] drain_want;
@@ -164,15 +174,17 @@ module mcq_ingress_flush
 
   always_ff @(posedge clk) begin
     if (cell_start) begin
-      open_unicast  <= cell_start_unicast;
-      open_dest     <= cell_start_dest;
-      open_class    <= cell_start_class;
-      open_stripped <= cell_start_unicast ? '0 : REMOVED_W'($countones(cell_start_stripped));
+      open_unicast <= cell_start_unicast;
+      open_dest    <= cell_start_dest;
+      open_class   <= cell_start_class;
+      open_fanout  <= cell_start_unicast ? '0 : cell_start_fanout;
     end
   end
 
   // Outputs stripped from a multicast cell at arrival count once the cell is
   // admitted and complete. The verdict may come with the last beat.
+  assign arrival_stripped = open_fanout & ~cell_fanout;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open_admitted  <= 1'b0;
@@ -184,13 +196,15 @@ module mcq_ingress_flush
         open_admitted <= 1'b1;
       end
       stripped_valid <= cell_complete && open_valid && (open_admitted || cell_admitted)
-          && (open_stripped != '0);
+          && (arrival_stripped != '0);
     end
   end
 
   always_ff @(posedge clk) begin
-    stripped_class <= open_class;
-    stripped_count <= open_stripped;
+    if (cell_complete) begin
+      stripped_class <= open_class;
+      stripped_count <= REMOVED_W'($countones(arrival_stripped));
+    end
   end
 
   assign write_quiet = !open_valid && (settle_any == '0);
@@ -207,6 +221,25 @@ module mcq_ingress_flush
         class_cells[c] <= class_cells[c]
             + len_t'(enqueue_valid && !enqueue_mcast && (enqueue_class == class_t'(c)))
             - len_t'(dequeue_valid && (dequeue_class == class_t'(c)));
+      end
+    end
+  end
+
+  // A multicast cell that lost every output during arrival has had each copy
+  // counted already, so the clear leaves it out. Such cells leave their queue
+  // in order, each as a head with an empty fanout.
+  always_ff @(posedge clk) begin
+    if (!rst_n || reinit) begin
+      spent_cells <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        spent_cells[c] <= spent_cells[c]
+            + len_t'(enqueue_valid && enqueue_mcast && (enqueue_class == class_t'(c))
+                     && (enqueue_fanout == '0))
+            - len_t'(advance_valid && advance_spent && (advance_class == class_t'(c)));
+        if (release_valid && (release_class == class_t'(c))) begin
+          spent_cells[c] <= '0;
+        end
       end
     end
   end
@@ -325,7 +358,8 @@ module mcq_ingress_flush
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         pending[c] <= pending[c] - (send_pick[c] ? send_amount[c] : '0)
-            + (reinit ? pending_t'(class_cells[c]) + pending_t'(mcast_len[c]) : '0)
+            + (reinit ? pending_t'(class_cells[c]) + pending_t'(mcast_len[c] - spent_cells[c])
+                : '0)
             + pending_t'(drain_drop_valid && (drain_drop_class == class_t'(c)))
             + ((removed_valid && (removed_class == class_t'(c))) ? pending_t'(removed_count) : '0)
             + ((stripped_valid && (stripped_class == class_t'(c))) ? pending_t'(stripped_count) : '0);

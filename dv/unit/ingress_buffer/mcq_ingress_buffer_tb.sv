@@ -34,9 +34,16 @@ module mcq_ingress_buffer_tb;
     EV_LOST
   } event_kind_e;
 
+  // info.fanout of a multicast cell is the fanout it ends with. The ingress
+  // port shows sop_fanout from the first beat, and info.fanout from the beat
+  // narrow_beat on, once outputs that went down during arrival are removed.
+  // first_fanout is what the first beat showed.
   typedef struct {
     int unsigned                  id;
     cell_info_t                   info;
+    port_mask_t                   sop_fanout;
+    int unsigned                  narrow_beat;
+    port_mask_t                   first_fanout;
     queue_t                       queue_index;
     bit                           credit_owed;
     logic [BEATS-1:0][DATA_W-1:0] data;
@@ -88,6 +95,7 @@ module mcq_ingress_buffer_tb;
     bit          sweep;
     int unsigned remove_percent;
     int unsigned mcast_issue_percent;
+    int unsigned narrow_percent;
   } profile_t;
 
   // A matching decided ahead of its issue: one unicast cell, or one
@@ -197,6 +205,8 @@ module mcq_ingress_buffer_tb;
   bit                                directed_abort_sop;
   bit                                directed_drop;
   int                                directed_phase;
+  int unsigned                       directed_gap;
+  int unsigned                       drv_slow_gap;
 
   // What was driven in the cycle being checked
   bit                                drove_sop;
@@ -305,6 +315,9 @@ module mcq_ingress_buffer_tb;
   longint                            flush_start;
   port_mask_t                        masked_outputs;
   port_mask_t                        avoid_outputs;
+  port_mask_t                        outputs_down;
+  int unsigned                       cells_narrowed;
+  int unsigned                       cells_emptied;
   int unsigned                       drain_pipe            [          $];
   int                                drops_expected        [NUM_CLASSES];
   int                                drops_seen            [NUM_CLASSES];
@@ -570,7 +583,7 @@ module mcq_ingress_buffer_tb;
 
   task automatic set_port_up(bit up);
     port_mask_t mask;
-    mask = '1;
+    mask = ~outputs_down;
     mask[PORT] = up;
     // The CSR raises port_up_next a cycle ahead of port_up. We change both
     // together, which only delays the first credit after a rise by a cycle.
@@ -662,6 +675,16 @@ module mcq_ingress_buffer_tb;
       stripped = chance(20) ? port_mask_t'(next_random(rng)) & ~record_of.info.fanout : '0;
       record_of.data[0][HDR_FANOUT_LSB+:NUM_PORTS] = record_of.info.fanout | stripped;
     end
+    // Outputs that go down while the cell arrives
+    record_of.sop_fanout  = record_of.info.fanout;
+    record_of.narrow_beat = 1 + below(BEATS - 1);
+    if (record_of.info.mcast && chance(profile.narrow_percent)) begin
+      port_mask_t lost;
+      lost = chance(20) ? record_of.info.fanout : random_subset(record_of.info.fanout, 1'b0);
+      record_of.info.fanout &= ~lost;
+      record_of.data[0][HDR_FANOUT_LSB+:NUM_PORTS] |= lost;
+      record_of.sop_fanout = record_of.info.fanout | lost;
+    end
     record_of.sop_cycle = -1;
     record_of.eop_cycle = -1;
     record_of.epoch = epoch;
@@ -684,11 +707,27 @@ module mcq_ingress_buffer_tb;
   endtask
 
   task automatic drive_beat(int unsigned id, int unsigned beat);
+    cell_info_t shown;
     rx_cell.beat_valid <= 1'b1;
     rx_cell.beat_sop   <= beat == 0;
     rx_cell.beat_eop   <= beat == BEATS - 1;
     rx_cell.beat_data  <= cells[id].data[beat];
-    if (beat == 0) rx_cell.info <= cells[id].info;
+    // An output that is down on any beat is gone for the rest of the cell
+    cells[id].info.fanout &= ~outputs_down;
+    cells[id].sop_fanout &= ~outputs_down;
+    shown = cells[id].info;
+    if (beat < cells[id].narrow_beat) shown.fanout = cells[id].sop_fanout;
+    if (beat == 0) begin
+      rx_cell.info <= shown;
+      cells[id].first_fanout = shown.fanout;
+    end else begin
+      rx_cell.info.fanout <= shown.fanout;
+    end
+    if (beat == BEATS - 1 && cells[id].info.mcast
+        && cells[id].first_fanout != cells[id].info.fanout) begin
+      cells_narrowed++;
+      if (cells[id].info.fanout == '0) cells_emptied++;
+    end
     drove_beat       = 1'b1;
     drove_beat_id    = id;
     drove_beat_index = beat;
@@ -717,7 +756,10 @@ module mcq_ingress_buffer_tb;
     drv_active = 1'b1;
     drv_id = id;
     drv_beat = 1;
-    drv_gap = chance(profile.gap_percent) ? 1 + below(3) : 0;
+    // The next cell started takes directed_gap idle cycles before each beat
+    drv_slow_gap = directed_gap;
+    directed_gap = 0;
+    drv_gap = drv_slow_gap > 0 ? drv_slow_gap : chance(profile.gap_percent) ? 1 + below(3) : 0;
     drv_abort_after = chance(profile.abort_percent) ? 1 + below(BEATS - 1) : 0;
     drv_abort_with_sop = chance(50);
     if (directed_abort.size() > 0) begin
@@ -750,6 +792,7 @@ module mcq_ingress_buffer_tb;
         drive_beat(drv_id, drv_beat);
         drv_beat++;
         if (drv_beat == BEATS) drv_active = 1'b0;
+        else if (drv_slow_gap > 0) drv_gap = drv_slow_gap;
         else drv_gap = chance(profile.gap_percent) ? 1 + below(2) : 0;
         return;
       end
@@ -1602,10 +1645,15 @@ module mcq_ingress_buffer_tb;
       foreach (voq_cells[q]) reinit_cells += voq_cells[q].size();
       if (!flush_mask[PORT]) fail("re-initialization without a flush of this port");
       if (port_up) fail("re-initialization while port_up is high");
+      // A multicast cell with no output left had each lost copy counted
+      // during its arrival
       for (int q = 0; q < NUM_QUEUES; q++) begin
         foreach (voq_cells[q][k]) begin
-          drops_expected[cells[voq_cells[q][k]].info.tclass]++;
-          cells.delete(voq_cells[q][k]);
+          int unsigned id;
+          id = voq_cells[q][k];
+          if (!cells[id].info.mcast || cells[id].info.fanout != '0)
+            drops_expected[cells[id].info.tclass]++;
+          cells.delete(id);
         end
       end
       model_reset();
@@ -1857,6 +1905,7 @@ module mcq_ingress_buffer_tb;
     p.sweep = 0;
     p.remove_percent = 0;
     p.mcast_issue_percent = 50;
+    p.narrow_percent = 0;
     return p;
   endfunction
 
@@ -3155,6 +3204,92 @@ module mcq_ingress_buffer_tb;
     end
   endtask
 
+  // Multicast cells that lose outputs between their first and last beat, as
+  // the ingress port shows them, first at random and then across a port
+  // disable: a slow cell for outputs j and k (then j alone) starts, j goes
+  // down, its column is drained and flushed, and the last beat comes after
+  // the drain. The cell must keep k only, or be freed with no output left,
+  // and every lost copy is counted once.
+  task automatic test_mcast_narrow();
+    int         gone_output;
+    int         other_output;
+    port_mask_t gone;
+    longint     last_beat_cycle;
+    mcast_sched_on = 1'b1;
+    class_cfg[5].lossless = 1'b1;
+    class_cfg[5].ll_credits = IB_COUNT_W'(40);
+    apply_config();
+    run_for(4);
+    set_port_up(1'b1);
+    settle("advertisement");
+
+    profile.send = 1;
+    profile.issue = 1;
+    profile.idle_percent = 10;
+    profile.gap_percent = 10;
+    profile.abort_percent = 2;
+    profile.mcast_percent = 50;
+    profile.narrow_percent = 30;
+    profile.remove_percent = 3;
+    profile.mcast_issue_percent = 50;
+    profile.issue_percent = 100;
+    run_for(run_cycles / 2);
+    drain("random narrowing");
+    if (cells_narrowed == 0 || cells_emptied == 0 || mc_empty_frees == 0)
+      fail("no multicast cell lost outputs during arrival");
+    $display("multicast cells that lost outputs during arrival %0d (every output %0d)",
+             cells_narrowed, cells_emptied);
+
+    gone_output = (int'(PORT) + 1) % NUM_PORTS;
+    other_output = (int'(PORT) + 2) % NUM_PORTS;
+    gone = '0;
+    gone[gone_output] = 1'b1;
+    profile = quiet_profile();
+    for (int round = 0; round < 2; round++) begin
+      int unsigned slow_id;
+      int unsigned narrowed_before;
+      narrowed_before = cells_narrowed;
+
+      // The slow cell, alone on the interface
+      profile.send = 0;
+      profile.issue = 0;
+      while (drv_active) @(posedge clk);
+      directed_info.push_back(directed_cell(1'b1, 0,
+                                            gone | (round == 0 ? port_mask_t'(1) << other_output
+                                                               : '0), 0));
+      directed_gap = 30;
+      profile.send = 1;
+      while (directed_info.size() > 0) @(posedge clk);
+      profile.send = 0;
+      slow_id = drv_id;
+      run_for(4);
+
+      // The output goes down, and the drain of its column follows
+      outputs_down = gone;
+      set_port_up(1'b1);
+      masked_outputs = gone;
+      avoid_outputs = gone;
+      run_for(30);
+      flush_ports(gone, 2000);
+      end_flush();
+      if (!drv_active || cells[slow_id].eop_cycle >= 0)
+        fail("slow cell complete before the flush ended");
+      while (drv_active) @(posedge clk);
+      last_beat_cycle = cycle;
+      run_for(20);
+
+      // Up again, then the cell is taken for what is left of its fanout
+      outputs_down = '0;
+      set_port_up(1'b1);
+      masked_outputs = '0;
+      avoid_outputs = '0;
+      if (cells_narrowed != narrowed_before + 1)
+        fail($sformatf("slow cell %0d kept output %0d", slow_id, gone_output));
+      drain($sformatf("slow cell %0d", round));
+      $display("slow cell %0d: last beat in cycle %0d", round, last_beat_cycle);
+    end
+  endtask
+
   function automatic int sched_of_class(int c);
     int total;
     total = 0;
@@ -3175,6 +3310,7 @@ module mcq_ingress_buffer_tb;
       "flush_drain": test_flush_drain();
       "flush_reinit": test_flush_reinit();
       "flush_order": test_flush_order();
+      "mcast_narrow": test_mcast_narrow();
       "cond": test_cond();
       "cond_quarantine": test_cond_quarantine();
       "free_list_run": test_free_list_run();
@@ -3225,6 +3361,9 @@ module mcq_ingress_buffer_tb;
     flush_start = 0;
     masked_outputs = '0;
     avoid_outputs = '0;
+    outputs_down = '0;
+    directed_gap = 0;
+    drv_slow_gap = 0;
     foreach (drops_expected[c]) drops_expected[c] = 0;
     foreach (drops_seen[c]) drops_seen[c] = 0;
     flush.request <= '0;

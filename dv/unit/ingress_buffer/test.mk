@@ -247,6 +247,24 @@ ingress_buffer_flush_order_p8_CPP :=
 ingress_buffer_flush_order_p8_DEFINES := MCQ_NUM_PORTS=8
 ingress_buffer_flush_order_p8_ARGS := +test=flush_order +seed=flush_order_8p +cycles=20000 +verilator+quiet
 
+# Multicast cells that lose outputs between their first and last beat, at
+# random and across a port disable whose drain ends before the last beat
+UNIT_TESTS += ingress_buffer_mcast_narrow_p8
+ingress_buffer_mcast_narrow_p8_BUILD := ingress/buffer_p8
+ingress_buffer_mcast_narrow_p8_TOP := mcq_ingress_buffer_tb
+ingress_buffer_mcast_narrow_p8_FILES := $(INGRESS_BUFFER_FILES)
+ingress_buffer_mcast_narrow_p8_CPP :=
+ingress_buffer_mcast_narrow_p8_DEFINES := MCQ_NUM_PORTS=8
+ingress_buffer_mcast_narrow_p8_ARGS := +test=mcast_narrow +seed=narrow_fanout_8p +cycles=40000 +verilator+quiet
+
+UNIT_TESTS += ingress_buffer_mcast_narrow_p4
+ingress_buffer_mcast_narrow_p4_BUILD := ingress/buffer_p4
+ingress_buffer_mcast_narrow_p4_TOP := mcq_ingress_buffer_tb
+ingress_buffer_mcast_narrow_p4_FILES := $(INGRESS_BUFFER_FILES)
+ingress_buffer_mcast_narrow_p4_CPP :=
+ingress_buffer_mcast_narrow_p4_DEFINES := MCQ_NUM_PORTS=4
+ingress_buffer_mcast_narrow_p4_ARGS := +test=mcast_narrow +seed=narrow_fanout_4p +cycles=30000 +verilator+quiet
+
 # A run of IB_SPARE lost free-list entries beside eight full lossless reserves,
 # met at rest and at line rate
 UNIT_TESTS += ingress_buffer_free_list_run_p8
