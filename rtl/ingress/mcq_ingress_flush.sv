@@ -114,6 +114,7 @@ module mcq_ingress_flush
   // Unicast cells per class, and multicast cells queued with no output left
   len_t        [NUM_CLASSES-1:0] class_cells;
   len_t        [NUM_CLASSES-1:0] spent_cells;
+  len_t        [NUM_CLASSES-1:0] mcast_live;
 
   // Drain choice
   logic        [    NUM_VOQ-1:0] drain_want;
@@ -340,6 +341,7 @@ module mcq_ingress_flush
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       pending_any[c] = pending[c] != '0;
+      mcast_live[c]  = mcast_len[c] - spent_cells[c];
     end
   end
 
@@ -358,8 +360,7 @@ module mcq_ingress_flush
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         pending[c] <= pending[c] - (send_pick[c] ? send_amount[c] : '0)
-            + (reinit ? pending_t'(class_cells[c]) + pending_t'(mcast_len[c] - spent_cells[c])
-                : '0)
+            + (reinit ? pending_t'(class_cells[c]) + pending_t'(mcast_live[c]) : '0)
             + pending_t'(drain_drop_valid && (drain_drop_class == class_t'(c)))
             + ((removed_valid && (removed_class == class_t'(c))) ? pending_t'(removed_count) : '0)
             + ((stripped_valid && (stripped_class == class_t'(c))) ? pending_t'(stripped_count) : '0);
