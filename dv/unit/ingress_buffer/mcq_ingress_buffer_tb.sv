@@ -34,17 +34,26 @@ module mcq_ingress_buffer_tb;
     EV_LOST
   } event_kind_e;
 
+  // info.fanout of a multicast cell is the fanout it ends with. The ingress
+  // port shows sop_fanout from the first beat, and info.fanout from the beat
+  // narrow_beat on, once outputs that went down during arrival are removed.
+  // first_fanout is what the first beat showed.
   typedef struct {
     int unsigned                  id;
     cell_info_t                   info;
+    port_mask_t                   sop_fanout;
+    int unsigned                  narrow_beat;
+    port_mask_t                   first_fanout;
     queue_t                       queue_index;
     bit                           credit_owed;
     logic [BEATS-1:0][DATA_W-1:0] data;
     longint                       sop_cycle;
     phase_t                       sop_phase;
     longint                       eop_cycle;
+    longint                       kill_cycle;
     int unsigned                  epoch;
     cell_state_e                  state;
+    bit                           refused;
   } cell_t;
 
   typedef struct {
@@ -88,6 +97,7 @@ module mcq_ingress_buffer_tb;
     bit          sweep;
     int unsigned remove_percent;
     int unsigned mcast_issue_percent;
+    int unsigned narrow_percent;
   } profile_t;
 
   // A matching decided ahead of its issue: one unicast cell, or one
@@ -194,9 +204,12 @@ module mcq_ingress_buffer_tb;
   // Directed cells: class and abort point of each, the phase of the first
   int                                directed_class        [          $];
   int                                directed_abort        [          $];
+  int                                directed_gap          [          $];
   bit                                directed_abort_sop;
   bit                                directed_drop;
   int                                directed_phase;
+  int unsigned                       directed_gap;
+  int unsigned                       drv_slow_gap;
 
   // What was driven in the cycle being checked
   bit                                drove_sop;
@@ -230,6 +243,8 @@ module mcq_ingress_buffer_tb;
   bit                                last_verdict_admit;
   bit                                last_verdict_lossless;
   class_t                            last_verdict_class;
+  bit                                last_killed_valid;
+  int unsigned                       last_killed_id;
 
   // Error injection and directed matchings
   int                                corrupt_cell;
@@ -305,6 +320,9 @@ module mcq_ingress_buffer_tb;
   longint                            flush_start;
   port_mask_t                        masked_outputs;
   port_mask_t                        avoid_outputs;
+  port_mask_t                        outputs_down;
+  int unsigned                       cells_narrowed;
+  int unsigned                       cells_emptied;
   int unsigned                       drain_pipe            [          $];
   int                                drops_expected        [NUM_CLASSES];
   int                                drops_seen            [NUM_CLASSES];
@@ -323,6 +341,8 @@ module mcq_ingress_buffer_tb;
   int unsigned                       cells_read;
   int unsigned                       protocol_errors;
   int unsigned                       congestion_drops;
+  int unsigned                       killed_refusals       [     BEATS];
+  int unsigned                       killed_admits;
   int unsigned                       ambiguous_verdicts;
   int unsigned                       drop_credits;
   int unsigned                       aborts_with_sop;
@@ -344,6 +364,9 @@ module mcq_ingress_buffer_tb;
         "cells sent %0d admitted %0d refused %0d (congestion %0d protocol %0d, %0d near a boundary) aborted %0d read %0d",
         cells_sent, cells_admitted, cells_refused, congestion_drops, protocol_errors,
         ambiguous_verdicts, cells_aborted, cells_read);
+    $display("cells killed before their verdict: %0d refused (%0d one cycle, %0d two cycles after the first beat), %0d admitted",
+             killed_refusals[1] + killed_refusals[2], killed_refusals[1], killed_refusals[2],
+             killed_admits);
     $display("drop credits %0d, longest run of matchings on one VOQ %0d, most cells stored %0d",
              drop_credits, max_streak, max_stored);
     $display(
@@ -528,7 +551,7 @@ module mcq_ingress_buffer_tb;
           len_high < scaled(free_low, class_cfg[record_of.info.tclass].alpha_exp) &&
           occ_high < scaled(free_low, class_cfg[record_of.info.tclass].beta_exp);
     end
-    admitted = record_of.state != CELL_REFUSED;
+    admitted = !record_of.refused;
     if (possible != certain) ambiguous_verdicts++;
     if (admitted && !possible) begin
       fail($sformatf(
@@ -570,7 +593,7 @@ module mcq_ingress_buffer_tb;
 
   task automatic set_port_up(bit up);
     port_mask_t mask;
-    mask = '1;
+    mask = ~outputs_down;
     mask[PORT] = up;
     // The CSR raises port_up_next a cycle ahead of port_up. We change both
     // together, which only delays the first credit after a rise by a cycle.
@@ -662,10 +685,22 @@ module mcq_ingress_buffer_tb;
       stripped = chance(20) ? port_mask_t'(next_random(rng)) & ~record_of.info.fanout : '0;
       record_of.data[0][HDR_FANOUT_LSB+:NUM_PORTS] = record_of.info.fanout | stripped;
     end
+    // Outputs that go down while the cell arrives
+    record_of.sop_fanout  = record_of.info.fanout;
+    record_of.narrow_beat = 1 + below(BEATS - 1);
+    if (record_of.info.mcast && chance(profile.narrow_percent)) begin
+      port_mask_t lost;
+      lost = chance(20) ? record_of.info.fanout : random_subset(record_of.info.fanout, 1'b0);
+      record_of.info.fanout &= ~lost;
+      record_of.data[0][HDR_FANOUT_LSB+:NUM_PORTS] |= lost;
+      record_of.sop_fanout = record_of.info.fanout | lost;
+    end
     record_of.sop_cycle = -1;
     record_of.eop_cycle = -1;
+    record_of.kill_cycle = -1;
     record_of.epoch = epoch;
     record_of.state = CELL_RECEIVING;
+    record_of.refused = 1'b0;
     cells[record_of.id] = record_of;
     return record_of.id;
   endfunction
@@ -684,11 +719,27 @@ module mcq_ingress_buffer_tb;
   endtask
 
   task automatic drive_beat(int unsigned id, int unsigned beat);
+    cell_info_t shown;
     rx_cell.beat_valid <= 1'b1;
     rx_cell.beat_sop   <= beat == 0;
     rx_cell.beat_eop   <= beat == BEATS - 1;
     rx_cell.beat_data  <= cells[id].data[beat];
-    if (beat == 0) rx_cell.info <= cells[id].info;
+    // An output that is down on any beat is gone for the rest of the cell
+    cells[id].info.fanout &= ~outputs_down;
+    cells[id].sop_fanout &= ~outputs_down;
+    shown = cells[id].info;
+    if (beat < cells[id].narrow_beat) shown.fanout = cells[id].sop_fanout;
+    if (beat == 0) begin
+      rx_cell.info <= shown;
+      cells[id].first_fanout = shown.fanout;
+    end else begin
+      rx_cell.info.fanout <= shown.fanout;
+    end
+    if (beat == BEATS - 1 && cells[id].info.mcast
+        && cells[id].first_fanout != cells[id].info.fanout) begin
+      cells_narrowed++;
+      if (cells[id].info.fanout == '0) cells_emptied++;
+    end
     drove_beat       = 1'b1;
     drove_beat_id    = id;
     drove_beat_index = beat;
@@ -717,7 +768,10 @@ module mcq_ingress_buffer_tb;
     drv_active = 1'b1;
     drv_id = id;
     drv_beat = 1;
-    drv_gap = chance(profile.gap_percent) ? 1 + below(3) : 0;
+    // The next cell started takes directed_gap idle cycles before each beat
+    drv_slow_gap = directed_gap;
+    directed_gap = 0;
+    drv_gap = drv_slow_gap > 0 ? drv_slow_gap : chance(profile.gap_percent) ? 1 + below(3) : 0;
     drv_abort_after = chance(profile.abort_percent) ? 1 + below(BEATS - 1) : 0;
     drv_abort_with_sop = chance(50);
     if (directed_abort.size() > 0) begin
@@ -725,6 +779,7 @@ module mcq_ingress_buffer_tb;
       drv_abort_with_sop = directed_abort_sop;
       directed_phase = -1;
     end
+    if (directed_gap.size() > 0) drv_gap = directed_gap.pop_front();
     drive_beat(id, 0);
     drove_sop = 1'b1;
     drove_sop_id = id;
@@ -750,6 +805,7 @@ module mcq_ingress_buffer_tb;
         drive_beat(drv_id, drv_beat);
         drv_beat++;
         if (drv_beat == BEATS) drv_active = 1'b0;
+        else if (drv_slow_gap > 0) drv_gap = drv_slow_gap;
         else drv_gap = chance(profile.gap_percent) ? 1 + below(2) : 0;
         return;
       end
@@ -1273,29 +1329,42 @@ module mcq_ingress_buffer_tb;
   task automatic check_verdict();
     int unsigned id;
     bit expect_verdict;
+    bit expect_killed;
     expect_verdict = 1'b0;
+    expect_killed  = 1'b0;
     while (sop_order.size() > 0 && cells[sop_order[0]].sop_cycle < cycle - 3)
       void'(sop_order.pop_front());
     if (sop_order.size() > 0 && cells[sop_order[0]].sop_cycle == cycle - 3) begin
       id = sop_order.pop_front();
       expect_verdict = cells[id].state == CELL_RECEIVING;
+      expect_killed  = cells[id].state == CELL_KILLED;
     end
     if (admit.verdict_valid !== expect_verdict)
       fail("verdict not three cycles after the first beat");
 
-    // Events follow the verdict by one cycle
-    if (events.admission.congestion_drop !== (last_verdict_valid && !last_verdict_admit && !last_verdict_lossless))
-      fail("congestion drop event does not match the verdict");
-    if (events.admission.protocol_err !== (last_verdict_valid && !last_verdict_admit && last_verdict_lossless))
-      fail("protocol error event does not match the verdict");
+    // Events follow the verdict by one cycle. The buffer never sees the
+    // verdict on a cell killed before it, so only its drop event tells.
+    if (last_killed_valid) begin
+      check_killed_verdict();
+    end else begin
+      if (events.admission.congestion_drop !== (last_verdict_valid && !last_verdict_admit && !last_verdict_lossless))
+        fail("congestion drop event does not match the verdict");
+      if (events.admission.protocol_err !== (last_verdict_valid && !last_verdict_admit && last_verdict_lossless))
+        fail("protocol error event does not match the verdict");
+    end
     if ((events.admission.congestion_drop || events.admission.protocol_err) && events.admission.drop_class !== last_verdict_class)
       fail("drop event class");
     if (events.admission.quarantine_drop !== 1'b0) fail("quarantine drop without quarantine");
     last_verdict_valid = admit.verdict_valid;
     last_verdict_admit = admit.verdict_admit;
-    if (!expect_verdict) return;
+    last_killed_valid  = expect_killed;
+    if (!expect_verdict && !expect_killed) return;
     last_verdict_lossless = cells[id].info.lossless;
     last_verdict_class = cells[id].info.tclass;
+    if (expect_killed) begin
+      last_killed_id = id;
+      return;
+    end
 
     if (admit.verdict_admit) begin
       cells[id].state = CELL_ADMITTED;
@@ -1303,10 +1372,39 @@ module mcq_ingress_buffer_tb;
       record(EV_ADMIT, id, cells[id].info.tclass, cells[id].queue_index, cells[id].info.lossless);
     end else begin
       cells[id].state = CELL_REFUSED;
+      cells[id].refused = 1'b1;
       cells_refused++;
       if (cells[id].info.lossless) protocol_errors++;
       else congestion_drops++;
       cell_ended(id);
+    end
+    decision_checks.push_back(id);
+  endtask
+
+  // A cell killed one or two cycles after its first beat is still counted
+  // when refused. It returned its credit at the abort and is never stored, so
+  // an admit leaves the model as it is.
+  task automatic check_killed_verdict();
+    int unsigned id;
+    longint distance;
+    bit refused;
+    id = last_killed_id;
+    distance = cells[id].kill_cycle - cells[id].sop_cycle;
+    if (distance < 1 || distance > 2)
+      fail($sformatf("cell %0d killed %0d cycles after its first beat without a verdict", id,
+                     distance));
+    refused = events.admission.congestion_drop || events.admission.protocol_err;
+    if (refused && events.admission.protocol_err !== cells[id].info.lossless)
+      fail($sformatf("cell %0d killed before its verdict: wrong drop event", id));
+    if (events.admission.congestion_drop && events.admission.protocol_err)
+      fail($sformatf("cell %0d killed before its verdict: two drop events", id));
+    cells[id].refused = refused;
+    if (refused) begin
+      killed_refusals[distance]++;
+      if (cells[id].info.lossless) protocol_errors++;
+      else congestion_drops++;
+    end else begin
+      killed_admits++;
     end
     decision_checks.push_back(id);
   endtask
@@ -1318,6 +1416,7 @@ module mcq_ingress_buffer_tb;
       id = drove_abort_id;
       cells_aborted++;
       aborted_sop_phase = cells[id].sop_phase;
+      cells[id].kill_cycle = cycle;
       case (cells[id].state)
         CELL_RECEIVING: begin
           cells[id].state = CELL_KILLED;
@@ -1602,10 +1701,15 @@ module mcq_ingress_buffer_tb;
       foreach (voq_cells[q]) reinit_cells += voq_cells[q].size();
       if (!flush_mask[PORT]) fail("re-initialization without a flush of this port");
       if (port_up) fail("re-initialization while port_up is high");
+      // A multicast cell with no output left had each lost copy counted
+      // during its arrival
       for (int q = 0; q < NUM_QUEUES; q++) begin
         foreach (voq_cells[q][k]) begin
-          drops_expected[cells[voq_cells[q][k]].info.tclass]++;
-          cells.delete(voq_cells[q][k]);
+          int unsigned id;
+          id = voq_cells[q][k];
+          if (!cells[id].info.mcast || cells[id].info.fanout != '0)
+            drops_expected[cells[id].info.tclass]++;
+          cells.delete(id);
         end
       end
       model_reset();
@@ -1857,6 +1961,7 @@ module mcq_ingress_buffer_tb;
     p.sweep = 0;
     p.remove_percent = 0;
     p.mcast_issue_percent = 50;
+    p.narrow_percent = 0;
     return p;
   endfunction
 
@@ -1912,6 +2017,7 @@ module mcq_ingress_buffer_tb;
     late_claim = 1'b0;
     force_claim_class = -1;
     last_verdict_valid = 1'b0;
+    last_killed_valid = 1'b0;
     idle_left = 0;
   endfunction
 
@@ -2274,6 +2380,102 @@ module mcq_ingress_buffer_tb;
     profile.issue = 1;
     run_for(run_cycles / 2);
     drain("end");
+  endtask
+
+  // Admission counts against the model
+  task automatic check_admission_counts(string where);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (int'(u_admission.occupancy[c]) != occ_model[c])
+        fail($sformatf("%s: class %0d holds %0d cells in admission, %0d in the model", where, c,
+                       u_admission.occupancy[c], occ_model[c]));
+    end
+    if (int'(u_admission.lossy_stored) != lossy_model)
+      fail($sformatf("%s: %0d lossy cells in admission, %0d in the model", where,
+                     u_admission.lossy_stored, lossy_model));
+  endtask
+
+  // Cells of one class cut on beat 1 one to four cycles after their first
+  // beat, each followed by a whole cell of the class, either after the abort
+  // or with its first beat in the abort cycle
+  task automatic abort_round(class_t cut_class, bit drain_each);
+    for (int gap = 0; gap < 4; gap++) begin
+      for (int with_sop = 0; with_sop < 2; with_sop++) begin
+        string where;
+        where = $sformatf("class %0d cut %0d cycles after its first beat, abort %s the next cell",
+                          cut_class, gap + 1, (with_sop != 0) ? "with" : "before");
+        directed_class.push_back(int'(cut_class));
+        directed_class.push_back(int'(cut_class));
+        directed_abort.push_back(1);
+        directed_abort.push_back(0);
+        directed_gap.push_back(gap);
+        directed_gap.push_back(0);
+        directed_abort_sop = with_sop != 0;
+        profile.send = 1;
+        while (directed_class.size() > 0) @(posedge clk);
+        profile.send = 0;
+        while (drv_active) @(posedge clk);
+        repeat (8) @(posedge clk);
+        if (drain_each) begin
+          drain(where);
+          check_admission_counts(where);
+        end
+      end
+    end
+  endtask
+
+  // Verdicts on cells that a framing error ends before the verdict. Refused
+  // ones are counted like any refusal, admitted ones are never stored, and
+  // every one returns its credit once.
+  task automatic test_early_abort();
+    int unsigned congestion_before;
+    int unsigned protocol_before;
+    int unsigned refusals_before[BEATS];
+    int unsigned admits_before;
+    class_cfg[0].alpha_exp  = -4'sd8;
+    class_cfg[7].lossless   = 1'b1;
+    class_cfg[7].ll_credits = IB_COUNT_W'(4);
+    apply_config();
+    run_for(4);
+    set_port_up(1'b1);
+    settle("advertisement");
+    profile.dest_focus = 1;
+
+    // Room in the queue and the reserve, so every cut cell is admitted
+    admits_before = killed_admits;
+    abort_round(class_t'(0), 1'b1);
+    abort_round(class_t'(7), 1'b1);
+    if (killed_admits - admits_before != 8)
+      fail($sformatf("%0d cells admitted after an early abort, 8 driven",
+                     killed_admits - admits_before));
+
+    // The queue of class 0 at its limit of three cells and the reserve of
+    // class 7 used up, so every cell is refused. The sender overruns its
+    // credits from here on.
+    profile.overrun_percent = 100;
+    send_cells(3, 1, 0);
+    send_cells(4, 1, 7);
+    if (occ_model[0] != 3 || occ_model[7] != 4)
+      fail($sformatf("%0d class 0 and %0d class 7 cells stored, 3 and 4 sent", occ_model[0],
+                     occ_model[7]));
+    congestion_before = congestion_drops;
+    protocol_before = protocol_errors;
+    refusals_before = killed_refusals;
+    abort_round(class_t'(0), 1'b0);
+    abort_round(class_t'(7), 1'b0);
+    profile.overrun_percent = 0;
+    settle("refused after an early abort");
+    check_admission_counts("refused after an early abort");
+    if (congestion_drops - congestion_before != 16 || protocol_errors - protocol_before != 16)
+      fail($sformatf("%0d congestion drops and %0d protocol errors for 16 and 16 refused cells",
+                     congestion_drops - congestion_before, protocol_errors - protocol_before));
+    for (int distance = 1; distance <= 2; distance++) begin
+      if (killed_refusals[distance] - refusals_before[distance] != 4)
+        fail($sformatf("%0d refusals of cells killed %0d cycles after the first beat, 4 driven",
+                       killed_refusals[distance] - refusals_before[distance], distance));
+    end
+    profile.dest_focus = -1;
+    drain("end");
+    check_admission_counts("end");
   endtask
 
   task automatic test_ecc();
@@ -3155,6 +3357,92 @@ module mcq_ingress_buffer_tb;
     end
   endtask
 
+  // Multicast cells that lose outputs between their first and last beat, as
+  // the ingress port shows them, first at random and then across a port
+  // disable: a slow cell for outputs j and k (then j alone) starts, j goes
+  // down, its column is drained and flushed, and the last beat comes after
+  // the drain. The cell must keep k only, or be freed with no output left,
+  // and every lost copy is counted once.
+  task automatic test_mcast_narrow();
+    int         gone_output;
+    int         other_output;
+    port_mask_t gone;
+    longint     last_beat_cycle;
+    mcast_sched_on = 1'b1;
+    class_cfg[5].lossless = 1'b1;
+    class_cfg[5].ll_credits = IB_COUNT_W'(40);
+    apply_config();
+    run_for(4);
+    set_port_up(1'b1);
+    settle("advertisement");
+
+    profile.send = 1;
+    profile.issue = 1;
+    profile.idle_percent = 10;
+    profile.gap_percent = 10;
+    profile.abort_percent = 2;
+    profile.mcast_percent = 50;
+    profile.narrow_percent = 30;
+    profile.remove_percent = 3;
+    profile.mcast_issue_percent = 50;
+    profile.issue_percent = 100;
+    run_for(run_cycles / 2);
+    drain("random narrowing");
+    if (cells_narrowed == 0 || cells_emptied == 0 || mc_empty_frees == 0)
+      fail("no multicast cell lost outputs during arrival");
+    $display("multicast cells that lost outputs during arrival %0d (every output %0d)",
+             cells_narrowed, cells_emptied);
+
+    gone_output = (int'(PORT) + 1) % NUM_PORTS;
+    other_output = (int'(PORT) + 2) % NUM_PORTS;
+    gone = '0;
+    gone[gone_output] = 1'b1;
+    profile = quiet_profile();
+    for (int round = 0; round < 2; round++) begin
+      int unsigned slow_id;
+      int unsigned narrowed_before;
+      narrowed_before = cells_narrowed;
+
+      // The slow cell, alone on the interface
+      profile.send = 0;
+      profile.issue = 0;
+      while (drv_active) @(posedge clk);
+      directed_info.push_back(directed_cell(1'b1, 0,
+                                            gone | (round == 0 ? port_mask_t'(1) << other_output
+                                                               : '0), 0));
+      directed_gap = 30;
+      profile.send = 1;
+      while (directed_info.size() > 0) @(posedge clk);
+      profile.send = 0;
+      slow_id = drv_id;
+      run_for(4);
+
+      // The output goes down, and the drain of its column follows
+      outputs_down = gone;
+      set_port_up(1'b1);
+      masked_outputs = gone;
+      avoid_outputs = gone;
+      run_for(30);
+      flush_ports(gone, 2000);
+      end_flush();
+      if (!drv_active || cells[slow_id].eop_cycle >= 0)
+        fail("slow cell complete before the flush ended");
+      while (drv_active) @(posedge clk);
+      last_beat_cycle = cycle;
+      run_for(20);
+
+      // Up again, then the cell is taken for what is left of its fanout
+      outputs_down = '0;
+      set_port_up(1'b1);
+      masked_outputs = '0;
+      avoid_outputs = '0;
+      if (cells_narrowed != narrowed_before + 1)
+        fail($sformatf("slow cell %0d kept output %0d", slow_id, gone_output));
+      drain($sformatf("slow cell %0d", round));
+      $display("slow cell %0d: last beat in cycle %0d", round, last_beat_cycle);
+    end
+  endtask
+
   function automatic int sched_of_class(int c);
     int total;
     total = 0;
@@ -3170,11 +3458,13 @@ module mcq_ingress_buffer_tb;
       "credits": test_credits();
       "ecc": test_ecc();
       "thresholds": test_thresholds();
+      "early_abort": test_early_abort();
       "mcast": test_mcast();
       "order": test_order();
       "flush_drain": test_flush_drain();
       "flush_reinit": test_flush_reinit();
       "flush_order": test_flush_order();
+      "mcast_narrow": test_mcast_narrow();
       "cond": test_cond();
       "cond_quarantine": test_cond_quarantine();
       "free_list_run": test_free_list_run();
@@ -3225,6 +3515,9 @@ module mcq_ingress_buffer_tb;
     flush_start = 0;
     masked_outputs = '0;
     avoid_outputs = '0;
+    outputs_down = '0;
+    directed_gap = 0;
+    drv_slow_gap = 0;
     foreach (drops_expected[c]) drops_expected[c] = 0;
     foreach (drops_seen[c]) drops_seen[c] = 0;
     flush.request <= '0;
