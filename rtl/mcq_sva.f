@@ -21,6 +21,7 @@ rtl/output/mcq_output_queue_chk.sv
 rtl/csr/mcq_csr_acc_count_chk.sv
 rtl/csr/mcq_csr_chk.sv
 rtl/csr/mcq_csr_counters_chk.sv
+rtl/csr/mcq_csr_port_state_chk.sv
 rtl/common/mcq_fifo_bind.sv
 rtl/common/mcq_ram_1p_bind.sv
 rtl/common/mcq_ram_1r1w_bind.sv

@@ -244,19 +244,39 @@ module mcq_csr
     end
   end
 
+  // Register reset length
+  //
+  // This is a shift register, not a counter, because it must become known
+  // within PRESET_LOW_CYCLES cycles of reset from unknown power-up state. A
+  // counter that only counts during the reset would stay unknown.
+  logic [PRESET_LOW_CYCLES-1:0] preset_low_shift;
+  logic                         long_register_reset;
+
+  always_ff @(posedge clk) begin
+    if (csr_rst_n) begin
+      preset_low_shift <= '0;
+    end else begin
+      preset_low_shift <= {preset_low_shift[PRESET_LOW_CYCLES-2:0], 1'b1};
+    end
+  end
+
+  assign long_register_reset = preset_low_shift[PRESET_LOW_CYCLES-1];
+
+  // Port state
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_state
     mcq_csr_port_state u_port_state (
-        .clk           (clk),
-        .rst_n         (csr_rst_n),
-        .core_rst_n    (core_rst_n),
-        .enable        (port[p].enable),
-        .up_min        (glb.port_up_min),
-        .flush_all_done(flush_all_done[p]),
-        .flush_any_done(flush_any_done[p]),
-        .port_up       (port_up[p]),
-        .port_up_next  (port_up_next[p]),
-        .flush_request (flush_request[p]),
-        .port_down     (port_down[p])
+        .clk                (clk),
+        .rst_n              (csr_rst_n),
+        .core_rst_n         (core_rst_n),
+        .long_register_reset(long_register_reset),
+        .enable             (port[p].enable),
+        .up_min             (glb.port_up_min),
+        .flush_all_done     (flush_all_done[p]),
+        .flush_any_done     (flush_any_done[p]),
+        .port_up            (port_up[p]),
+        .port_up_next       (port_up_next[p]),
+        .flush_request      (flush_request[p]),
+        .port_down          (port_down[p])
     );
   end
 

@@ -1,29 +1,36 @@
 // Checker binds of the control and status unit
 bind mcq_csr mcq_csr_chk u_csr_chk (
-    .clk       (clk),
-    .core_rst_n(core_rst_n),
-    .csr_rst_n (csr_rst_n),
-    .paddr     (paddr),
-    .psel      (psel),
-    .penable   (penable),
-    .pwrite    (pwrite),
-    .pwdata    (pwdata),
-    .pstrb     (pstrb),
-    .pready    (pready),
-    .pslverr   (pslverr),
-    .irq_status(u_regs.irq_status),
-    .irq_clear (u_regs.irq_clear),
-    .irq_enable(u_regs.irq_enable),
-    .irq       (irq),
-    .port          (port),
-    .port_up_min   (glb.port_up_min),
-    .port_up       (port_up),
-    .port_up_next  (port_up_next),
-    .port_down     (port_down),
-    .flush_request (flush_request),
-    .flush_any_done(flush_any_done),
-    .ecc_error     (ecc_log_error),
-    .ecc_where     (ecc_log_where)
+    .clk                (clk),
+    .core_rst_n         (core_rst_n),
+    .csr_rst_n          (csr_rst_n),
+    .paddr              (paddr),
+    .psel               (psel),
+    .penable            (penable),
+    .pwrite             (pwrite),
+    .pwdata             (pwdata),
+    .pstrb              (pstrb),
+    .pready             (pready),
+    .pslverr            (pslverr),
+    .irq_status         (u_regs.irq_status),
+    .irq_clear          (u_regs.irq_clear),
+    .irq_enable         (u_regs.irq_enable),
+    .irq                (irq),
+    .port               (port),
+    .port_up_min        (glb.port_up_min),
+    .port_up            (port_up),
+    .port_up_next       (port_up_next),
+    .port_down          (port_down),
+    .flush_request      (flush_request),
+    .flush_any_done     (flush_any_done),
+    .ecc_error          (ecc_log_error),
+    .ecc_where          (ecc_log_where),
+    .long_register_reset(long_register_reset)
+);
+
+bind mcq_csr_port_state mcq_csr_port_state_chk u_port_state_chk (
+    .clk                (clk),
+    .long_register_reset(long_register_reset),
+    .down_cycles        (down_cycles)
 );
 
 bind mcq_csr_counters mcq_csr_counters_chk #(

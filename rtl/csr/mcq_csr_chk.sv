@@ -29,7 +29,9 @@ module mcq_csr_chk
     input port_mask_t                 flush_any_done,
 
     input port_mask_t [ECC_LOGS-1:0]                ecc_error,
-    input ecc_where_t [ECC_LOGS-1:0][NUM_PORTS-1:0] ecc_where
+    input ecc_where_t [ECC_LOGS-1:0][NUM_PORTS-1:0] ecc_where,
+
+    input logic long_register_reset
 );
 
   // Assertions armed after each reset, and those about reset from its first
@@ -143,19 +145,23 @@ module mcq_csr_chk
 
     // Low time counted here from each fall seen, through both resets. The
     // state decides the rise two cycles before port_up follows, so the rise is
-    // held against PORT_UP_MIN of that cycle. Before the first fall seen the
-    // low time is undefined, and the check waits for it. The first cycle
-    // shows the power-up value of port_up, so a fall from it does not count.
+    // held against PORT_UP_MIN of that cycle. A long register reset loads the
+    // design's count with less than the low time counted here, so the check
+    // holds through it. Before the first fall seen the check waits. The first
+    // cycle shows the power-up value of port_up, so a fall from it does not
+    // count.
     logic        started;
     logic        up_seen;
     logic        fall_seen;
     logic        core_reset_in_low;
     logic        csr_reset_in_low;
+    logic        long_reset_in_low;
     int unsigned low_cycles;
 
     initial started = 1'b0;
     initial up_seen = 1'b0;
     initial fall_seen = 1'b0;
+    initial long_reset_in_low = 1'b0;
 
     always @(posedge clk) begin
       started <= 1'b1;
@@ -165,10 +171,12 @@ module mcq_csr_chk
         low_cycles        <= 0;
         core_reset_in_low <= 1'b0;
         csr_reset_in_low  <= 1'b0;
+        long_reset_in_low <= 1'b0;
       end else begin
         if (low_cycles != '1) low_cycles <= low_cycles + 1;
         if (!core_rst_n) core_reset_in_low <= 1'b1;
         if (!csr_rst_n) csr_reset_in_low <= 1'b1;
+        if (long_register_reset) long_reset_in_low <= 1'b1;
       end
     end
 
@@ -183,6 +191,9 @@ module mcq_csr_chk
 
     cover_rise_after_register_reset :
     cover property (@(posedge clk) fall_seen && csr_reset_in_low && !port_up[p] ##1 port_up[p]);
+
+    cover_rise_after_long_register_reset :
+    cover property (@(posedge clk) long_reset_in_low && !port_up[p] ##1 port_up[p]);
 
     int unsigned sequence_cycles;
 
@@ -206,6 +217,9 @@ module mcq_csr_chk
     ) |-> !flush_any_done[p])
     else $error("mcq_csr: flush of port %0d raised while an answer is still high", p);
   end
+
+  cover_long_register_reset :
+  cover property (@(posedge clk) long_register_reset && csr_rst_n);
 
   // Memory errors of each source
   cover_ecc_input_data_corrected :

@@ -5,9 +5,10 @@
 // reports done and waits for the done bits to fall again. port_up rises only
 // from PORT_DOWN, once the port is enabled, the core is out of reset and
 // port_up has been low for PORT_UP_MIN cycles since it last fell, resets
-// included. A core reset empties every queue itself, so it abandons the
-// sequence and goes straight to PORT_DOWN. The register reset starts in
-// PORT_DRAIN, so the core is flushed as for a disable.
+// included, where a register reset of PRESET_LOW_CYCLES or more counts as
+// exactly that much low time. A core reset empties every queue itself, so it
+// abandons the sequence and goes straight to PORT_DOWN. The register reset
+// starts in PORT_DRAIN, so the core is flushed as for a disable.
 module mcq_csr_port_state
   import mcq_pkg::*;
 (
@@ -15,6 +16,8 @@ module mcq_csr_port_state
     input logic rst_n,
 
     input logic                core_rst_n,
+    // Register reset held for PRESET_LOW_CYCLES cycles so far
+    input logic                long_register_reset,
     input logic                enable,
     input logic [UP_MIN_W-1:0] up_min,
 
@@ -101,16 +104,19 @@ module mcq_csr_port_state
 
   // Low time of port_up
   //
-  // No reset touches the count, because the time in either reset counts as
+  // No reset clears the count, because the time in either reset counts as
   // low time. It holds one while port_up is high and then runs from the
   // fall, taken from the input of port_up_q, so every way down gives the same
   // count. It leads the low cycles of port_up by one, because the state
-  // decides the rise a cycle before port_up follows. Before the first fall
-  // after power-up the count is undefined, which can only bring that first
-  // rise earlier.
+  // decides the rise a cycle before port_up follows. A long register reset
+  // loads PRESET_LOW_CYCLES instead, which is what makes the count known after
+  // power-up. The load never exceeds the true low time, because port_up falls
+  // in the second cycle of the reset at the latest.
   always_ff @(posedge clk) begin
     if (port_up_d) begin
       down_cycles <= UP_MIN_W'(1);
+    end else if (long_register_reset) begin
+      down_cycles <= UP_MIN_W'(PRESET_LOW_CYCLES);
     end else if (down_cycles != DOWN_CYCLES_MAX) begin
       down_cycles <= down_cycles + 1'b1;
     end

@@ -81,7 +81,7 @@ module mcq_csr_regs
   localparam int unsigned IRQ_ECC_CORRECTED = 4;
 
   // Reset values
-  localparam int unsigned PORT_UP_MIN_RESET = 64;
+  localparam int unsigned PORT_UP_MIN_RESET = PRESET_LOW_CYCLES;
   localparam int unsigned MCAST_WEIGHT_RESET = 1;
   localparam int unsigned QUANTUM_RESET = 1;
   localparam int unsigned BETA_EXP_RESET = 1;

@@ -119,6 +119,9 @@ package mcq_pkg;
   localparam int unsigned EXP_W = 4;
   localparam int unsigned WEIGHT_W = 8;
   localparam int unsigned UP_MIN_W = 16;
+  // A register reset of at least this many cycles counts as exactly this much
+  // low time of every port_up. It equals the reset value of PORT_UP_MIN.
+  localparam int unsigned PRESET_LOW_CYCLES = 64;
 
   typedef logic [PORT_W-1:0] port_t;
   typedef logic [CLASS_W-1:0] class_t;

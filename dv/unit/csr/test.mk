@@ -22,6 +22,7 @@ CSR_FILES := \
 	rtl/csr/mcq_csr_chk.sv \
 	rtl/csr/mcq_csr_counters_chk.sv \
 	rtl/csr/mcq_csr_acc_count_chk.sv \
+	rtl/csr/mcq_csr_port_state_chk.sv \
 	rtl/csr/mcq_csr_bind.sv \
 	dv/unit/common/mcq_unit_random_pkg.sv \
 	dv/unit/csr/mcq_csr_tb_pkg.sv \
