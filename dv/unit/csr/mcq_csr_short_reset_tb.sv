@@ -16,6 +16,8 @@ module mcq_csr_short_reset_tb;
   localparam int unsigned WORDS = (NUM_CLASSES + 1) * NUM_PORTS;
   localparam int unsigned QUIET_CYCLES = 4;
   localparam int unsigned APB_WAIT_MAX = 64;
+  // Shortest register reset allowed after power-up
+  localparam int unsigned POWER_UP_RESET_CYCLES = 64;
   localparam logic [APB_ADDR_W-1:0] CLASS_COUNTER_BASE = 16'h4000;
   localparam logic [APB_ADDR_W-1:0] PORT_COUNTER_BASE = 16'h8000;
 
@@ -285,7 +287,7 @@ module mcq_csr_short_reset_tb;
     core_rst_n    = 1'b0;
     csr_rst_n     = 1'b0;
     clear_model();
-    wait_cycles(8);
+    wait_cycles(POWER_UP_RESET_CYCLES);
     core_rst_n = 1'b1;
     csr_rst_n  = 1'b1;
     wait_cycles(4);

@@ -15,6 +15,13 @@ module mcq_csr_tb;
   localparam int unsigned WORDS = (NUM_CLASSES + 1) * NUM_PORTS;
   localparam int unsigned QUIET_CYCLES = 2 * WORDS + 16;
 
+  // A register reset of PRESET_LOW cycles or more counts as PRESET_LOW low
+  // cycles of port_up up to cycle 5 after preset_n rises at the pins. The bench
+  // drives csr_rst_n, which trails the pin by PIN_RESET_LATENCY cycles.
+  localparam int unsigned PRESET_LOW = 64;
+  localparam int unsigned PIN_RESET_LATENCY = 3;
+  localparam int unsigned PRESET_LOW_LAST = 5 - PIN_RESET_LATENCY;
+
   // Backdoor into the counter RAM, used only to start counters near a
   // carry into the high word. Word g * NUM_PORTS + p holds the eight
   // counters of port p and class g (g = 8 for the port counters), kind k at
@@ -116,10 +123,13 @@ module mcq_csr_tb;
   logic              [ NUM_PORTS-1:0] model_up;
   logic              [ NUM_PORTS-1:0] model_up_next;
   logic              [ NUM_PORTS-1:0] prev_up;
-  // Low cycles of port_up up to this one, known once it has fallen
+  // Low cycles of port_up up to this one, known once it has fallen or after a
+  // long register reset
   int unsigned                        model_low            [NUM_PORTS];
   logic              [ NUM_PORTS-1:0] model_low_known;
-  logic              [ NUM_PORTS-1:0] model_may_rise;
+  int unsigned                        model_reset_run;
+  bit                                 model_preset_low_due;
+  longint unsigned                    model_preset_low_cycle;
   port_state_e                        model_state          [NUM_PORTS];
   int unsigned                        model_drain          [NUM_PORTS];
   logic              [ NUM_PORTS-1:0] model_request;
@@ -166,7 +176,6 @@ module mcq_csr_tb;
   int unsigned                        seen_log_fills;
   int unsigned                        seen_log_overflows;
   int unsigned                        seen_log_clear_with_error;
-  int unsigned                        seen_unknown_rise;
   int unsigned                        seen_rise_checks;
 
   // Flush responders: delay before each unit answers, and whether the input
@@ -458,13 +467,32 @@ module mcq_csr_tb;
   // Low time of port_up, through both resets, from the values of the next
   // cycle in model_up and those of this cycle in prev_up
   function automatic void count_low_time();
+    bit preset_low;
+    preset_low = model_preset_low_due && (cycle + 1 == model_preset_low_cycle);
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (model_up[p]) begin
         model_low[p] = 0;
+      end else if (preset_low) begin
+        model_low[p]       = PRESET_LOW;
+        model_low_known[p] = 1'b1;
       end else begin
         if (prev_up[p]) model_low_known[p] = 1'b1;
         if (model_low[p] != '1) model_low[p]++;
       end
+    end
+    if (preset_low) model_preset_low_due = 1'b0;
+  endfunction
+
+  // Length of the register reset up to this cycle
+  function automatic void count_reset_run();
+    if (!csr_rst_n) begin
+      if (model_reset_run < PRESET_LOW) model_reset_run++;
+    end else begin
+      if (model_reset_run >= PRESET_LOW) begin
+        model_preset_low_due   = 1'b1;
+        model_preset_low_cycle = cycle + PRESET_LOW_LAST;
+      end
+      model_reset_run = 0;
     end
   endfunction
 
@@ -510,17 +538,6 @@ module mcq_csr_tb;
 
         // Outputs of this cycle
         if (monitor_on) begin
-          // Before its first fall the low time is undefined, so a rise that
-          // the rule would not yet give is taken over from the design
-          for (int p = 0; p < NUM_PORTS; p++) begin
-            if (model_may_rise[p] && cfg.port_up_next[p] && !model_up_next[p]) begin
-              model_state[p]    = PORT_UP;
-              model_up_next[p]  = 1'b1;
-              model_disabled[p] = 1'b0;
-              seen_port_rise++;
-              seen_unknown_rise++;
-            end
-          end
           check_cfg();
           if (cfg.port_up !== model_up) begin
             fail($sformatf("port_up 0x%0h, expected 0x%0h", cfg.port_up, model_up));
@@ -560,6 +577,7 @@ module mcq_csr_tb;
         end
 
         // Next cycle
+        count_reset_run();
         prev_status     = model_status;
         prev_overcommit = model_overcommit;
         prev_up         = model_up;
@@ -576,7 +594,6 @@ module mcq_csr_tb;
           model_disabled   = '0;
           done_all_q       = '0;
           done_any_q       = '0;
-          model_may_rise   = '0;
           foreach (model_state[p]) model_state[p] = PORT_DRAIN;
           foreach (model_drain[p]) model_drain[p] = 0;
           foreach (model_log[n]) model_log[n] = '{valid: 0, overflow: 0, port_number: 0, location: 0};
@@ -612,11 +629,11 @@ module mcq_csr_tb;
             may_run = reg_of(PORT_BASE + PORT_STRIDE * p) [0] && core_rst_n;
 
             // port_up follows the state a cycle later, so the decision
-            // counts the next cycle as low too. Before the first fall the
-            // low time since the start is only a lower bound.
+            // counts the next cycle as low too
             rise = (model_state[p] == PORT_DOWN) && may_run && (model_low[p] + 1 >= up_min);
-            model_may_rise[p] = (model_state[p] == PORT_DOWN) && may_run && !rise &&
-                !model_low_known[p];
+            if (monitor_on && model_state[p] == PORT_DOWN && may_run && !model_low_known[p]) begin
+              fail($sformatf("port %0d may rise before its low time is defined", p));
+            end
 
             // Disable sequence
             if (!core_rst_n) begin
@@ -923,7 +940,7 @@ module mcq_csr_tb;
   task automatic reset_all();
     csr_rst_n  = 1'b0;
     core_rst_n = 1'b0;
-    repeat (4) step();
+    repeat (PRESET_LOW) step();
     csr_rst_n  = 1'b1;
     core_rst_n = 1'b1;
     step();
@@ -1253,8 +1270,10 @@ module mcq_csr_tb;
   // Low time of port_up through both resets. Every unit answers a flush at
   // once, so that a disable sequence ends well inside PORT_UP_MIN. The rise
   // due after a write of ENABLE is cycle 3 after its completion or the cycle
-  // in which port_up has been low for PORT_UP_MIN cycles, whichever is later.
+  // in which port_up has been low for PORT_UP_MIN cycles, whichever is later,
+  // where a long register reset counts as PRESET_LOW cycles.
   localparam int unsigned UP_MIN_RESET = 64;
+  localparam int unsigned UP_MIN_LONG = 150;
   localparam int unsigned STATUS_DISABLED = 2;
 
   task automatic wait_disabled(int unsigned p);
@@ -1284,11 +1303,21 @@ module mcq_csr_tb;
     end
   endtask
 
-  function automatic longint unsigned due_after_write(int unsigned p);
+  // First cycle in which port_up may be high by its low time, counted from
+  // its last fall or from a long register reset whose first cycle out of
+  // reset is end_cycle
+  function automatic longint unsigned due_by_fall(int unsigned p, int unsigned up_min);
+    return fall_cycle[p] + up_min;
+  endfunction
+
+  function automatic longint unsigned due_by_long_reset(longint unsigned end_cycle,
+                                                        int unsigned up_min);
+    return end_cycle + PRESET_LOW_LAST + 1 + up_min - PRESET_LOW;
+  endfunction
+
+  function automatic longint unsigned due_after_write(longint unsigned by_low_time);
     longint unsigned by_write;
-    longint unsigned by_low_time;
-    by_write    = completion_cycle + 3;
-    by_low_time = fall_cycle[p] + UP_MIN_RESET;
+    by_write = completion_cycle + 3;
     return (by_write > by_low_time) ? by_write : by_low_time;
   endfunction
 
@@ -1300,7 +1329,9 @@ module mcq_csr_tb;
 
   task automatic test_port_up_resets();
     int unsigned p;
+    int unsigned length;
     longint unsigned release_cycle;
+    longint unsigned by_low_time;
     reset_all();
     buffers_tied = 1'b1;
     oq_tied      = 1'b1;
@@ -1319,7 +1350,8 @@ module mcq_csr_tb;
       wait_disabled(p);
       if (cycle + 2 > release_cycle + 47) fail("disable sequence too long for the joint reset case");
       write_enable_at(p, release_cycle + 47);
-      check_rise(p, due_after_write(p), "joint reset of 200 cycles");
+      check_rise(p, due_after_write(due_by_long_reset(release_cycle, UP_MIN_RESET)),
+                 "joint reset of 200 cycles");
 
       // Core reset of 10 cycles while up, the port staying enabled
       p = pick(NUM_PORTS);
@@ -1327,7 +1359,7 @@ module mcq_csr_tb;
       core_rst_n = 1'b0;
       repeat (10) step();
       core_rst_n = 1'b1;
-      check_rise(p, fall_cycle[p] + UP_MIN_RESET, "core reset of 10 cycles");
+      check_rise(p, due_by_fall(p, UP_MIN_RESET), "core reset of 10 cycles");
 
       // Disable, enabled again once DISABLED reads one
       p = pick(NUM_PORTS);
@@ -1335,7 +1367,7 @@ module mcq_csr_tb;
       write_reg(PORT_BASE + PORT_STRIDE * p, 0);
       wait_disabled(p);
       write_reg(PORT_BASE + PORT_STRIDE * p, 1);
-      check_rise(p, due_after_write(p), "disable");
+      check_rise(p, due_after_write(due_by_fall(p, UP_MIN_RESET)), "disable");
 
       // Down for 300 cycles, core reset of 10, ENABLE written 4 cycles after it
       p = pick(NUM_PORTS);
@@ -1348,7 +1380,7 @@ module mcq_csr_tb;
       core_rst_n    = 1'b1;
       release_cycle = cycle;
       write_enable_at(p, release_cycle + 4);
-      check_rise(p, due_after_write(p), "core reset of 10 cycles while down");
+      check_rise(p, due_after_write(due_by_fall(p, UP_MIN_RESET)), "core reset of 10 cycles while down");
 
       // Register reset alone while down for 300 cycles
       p = pick(NUM_PORTS);
@@ -1362,7 +1394,7 @@ module mcq_csr_tb;
       write_reg(ADDR_PORT_UP_MIN, UP_MIN_RESET);
       wait_disabled(p);
       write_reg(PORT_BASE + PORT_STRIDE * p, 1);
-      check_rise(p, due_after_write(p), "register reset while down");
+      check_rise(p, due_after_write(due_by_fall(p, UP_MIN_RESET)), "register reset while down");
 
       // Register reset alone while up, ENABLE written as soon as DISABLED
       p = pick(NUM_PORTS);
@@ -1373,7 +1405,7 @@ module mcq_csr_tb;
       write_reg(ADDR_PORT_UP_MIN, UP_MIN_RESET);
       wait_disabled(p);
       write_reg(PORT_BASE + PORT_STRIDE * p, 1);
-      check_rise(p, due_after_write(p), "register reset while up");
+      check_rise(p, due_after_write(due_by_fall(p, UP_MIN_RESET)), "register reset while up");
 
       // Short joint reset while up
       p = pick(NUM_PORTS);
@@ -1386,7 +1418,54 @@ module mcq_csr_tb;
       write_reg(ADDR_PORT_UP_MIN, UP_MIN_RESET);
       wait_disabled(p);
       write_reg(PORT_BASE + PORT_STRIDE * p, 1);
-      check_rise(p, due_after_write(p), "short joint reset while up");
+      check_rise(p, due_after_write(due_by_fall(p, UP_MIN_RESET)), "short joint reset while up");
+
+      // Down for 300 cycles, register reset of 100 cycles, PORT_UP_MIN raised
+      // and ENABLE written as soon as DISABLED. Only the low time from the
+      // reset on counts, so the rise waits for the new PORT_UP_MIN.
+      p = pick(NUM_PORTS);
+      bring_up(p);
+      write_reg(PORT_BASE + PORT_STRIDE * p, 0);
+      wait_disabled(p);
+      while (cycle < fall_cycle[p] + 300) step();
+      csr_rst_n = 1'b0;
+      repeat (100) step();
+      csr_rst_n     = 1'b1;
+      release_cycle = cycle;
+      write_reg(ADDR_PORT_UP_MIN, UP_MIN_LONG);
+      wait_disabled(p);
+      write_reg(PORT_BASE + PORT_STRIDE * p, 1);
+      by_low_time = due_by_long_reset(release_cycle, UP_MIN_LONG);
+      if (completion_cycle + 3 >= by_low_time) fail("ENABLE written too late for the long reset case");
+      check_rise(p, due_after_write(by_low_time), "register reset of 100 cycles while down");
+      write_reg(ADDR_PORT_UP_MIN, UP_MIN_RESET);
+
+      // The same with a register reset one cycle either side of PRESET_LOW.
+      // One cycle short, the low time since the fall still counts.
+      p = pick(NUM_PORTS);
+      length = (round % 2 == 0) ? PRESET_LOW - 1 : PRESET_LOW;
+      bring_up(p);
+      write_reg(PORT_BASE + PORT_STRIDE * p, 0);
+      wait_disabled(p);
+      while (cycle < fall_cycle[p] + 300) step();
+      csr_rst_n = 1'b0;
+      repeat (length) step();
+      csr_rst_n     = 1'b1;
+      release_cycle = cycle;
+      write_reg(ADDR_PORT_UP_MIN, UP_MIN_LONG);
+      wait_disabled(p);
+      write_reg(PORT_BASE + PORT_STRIDE * p, 1);
+      if (length < PRESET_LOW) begin
+        by_low_time = due_by_fall(p, UP_MIN_LONG);
+      end else begin
+        by_low_time = due_by_long_reset(release_cycle, UP_MIN_LONG);
+        if (completion_cycle + 3 >= by_low_time) begin
+          fail("ENABLE written too late for the long reset case");
+        end
+      end
+      check_rise(p, due_after_write(by_low_time), $sformatf(
+                 "register reset of %0d cycles while down", length));
+      write_reg(ADDR_PORT_UP_MIN, UP_MIN_RESET);
     end
     buffers_tied = 1'b0;
     oq_tied      = 1'b0;
@@ -1569,13 +1648,16 @@ module mcq_csr_tb;
     seen_log_fills       = 0;
     seen_log_overflows   = 0;
     seen_log_clear_with_error = 0;
-    seen_unknown_rise    = 0;
     seen_rise_checks     = 0;
     buffers_tied         = 1'b0;
     oq_tied              = 1'b0;
     model_up             = '0;
     model_low_known      = '0;
-    model_may_rise       = '0;
+    // csr_rst_n is low from the start, and the monitor does not see the cycle
+    // before the first clock edge
+    model_reset_run      = 1;
+    model_preset_low_due = 1'b0;
+    model_preset_low_cycle = 0;
     seen_up              = '0;
     completion_cycle     = 0;
     foreach (model_low[p]) model_low[p] = 0;
@@ -1635,7 +1717,7 @@ module mcq_csr_tb;
       if (seen_pending_reset == 0) fail("reset stimulus too weak");
     end
     if (test_name == "port_up_resets" || test_name == "all") begin
-      if (seen_rise_checks < 28) fail("port_up reset stimulus too weak");
+      if (seen_rise_checks < 36) fail("port_up reset stimulus too weak");
     end
     if (test_name == "flush" || test_name == "all") begin
       if (seen_flushes < 50 || seen_reenable_in_flush == 0 || seen_reset_in_flush == 0) begin
@@ -1647,8 +1729,7 @@ module mcq_csr_tb;
         fail("error log stimulus too weak");
       end
     end
-    $display("%s: %0d rises checked against their due cycle, %0d rises before the low time was known",
-             run_name, seen_rise_checks, seen_unknown_rise);
+    $display("%s: %0d rises checked against their due cycle", run_name, seen_rise_checks);
     $display("%s: %0d flushes, %0d re-enables and %0d core resets inside a sequence", run_name,
              seen_flushes, seen_reenable_in_flush, seen_reset_in_flush);
     $display("%s: %0d log fills, %0d overflows, %0d clears meeting an error", run_name,
