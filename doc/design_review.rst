@@ -215,7 +215,8 @@ that the covering test is not in place yet.
      - Unit tests ``csr_port_up_p4`` and ``csr_port_up_p32`` (minimum low
        time, re-enable before it has passed), ``csr_port_up_resets_p4`` and
        ``csr_port_up_resets_p32`` (low time counted through core, register
-       and joint resets), top tests ``resets`` and
+       and joint resets, and set to 64 by a register reset of 64 cycles or
+       more), top tests ``resets`` and
        ``resets8`` (links without delay), and ``port_up_link_delay`` (links
        of 20 cycles each way, ``port_up`` low for the minimum after
        ``rst_n``, a disable and ``preset_n``, no sender above its reserve).

@@ -411,12 +411,11 @@ Credits and port_up
 ``port_up`` is high when the port is enabled in ``PORT_CTRL``, the core is out
 of reset, no disable sequence of the port is under way (see "Port disable"),
 and ``port_up`` has been low for at least ``PORT_UP_MIN`` cycles since it last
-fell (time in reset counts). It falls at once when the port is disabled or
+fell (time in reset counts, and a long register reset counts as given under
+"Resets"). It falls at once when the port is disabled or
 ``rst_n`` is asserted. ``PORT_UP_MIN`` must be set above the round
 trip of the link, including its SerDes and PCS, so that no cell or credit sent
-before the fall arrives after the rise. Until ``port_up`` first falls after
-power-up its low time is undefined, so the first rise can come sooner than
-this rule gives, which is safe because the port has sent nothing before it.
+before the fall arrives after the rise.
 
 While ``port_up`` is low:
 
@@ -505,6 +504,13 @@ cycles of the fall, while the counters may still be held at their reset
 value, so it may go uncounted. While ``preset_n`` is asserted the APB slave
 holds ``pready`` low, so no transfer completes. A transfer that is pending when the
 reset ends completes normally.
+
+After power-up, ``preset_n`` must be held low for at least 64 cycles. A
+register reset in which ``preset_n`` is low for 64 cycles or more counts as
+exactly 64 cycles of low time of every ``port_up`` up to and including cycle 5,
+where cycle 0 is the first cycle with ``preset_n`` high again, and low time
+before that is not counted. With ``PORT_UP_MIN`` written to 150, for example,
+an enabled port can raise ``port_up`` in cycle 92 at the earliest.
 
 A core reset during a disable sequence ends the sequence at once, because the
 reset empties every queue itself. Nothing it empties is counted.
