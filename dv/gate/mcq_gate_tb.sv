@@ -16,7 +16,9 @@ module mcq_gate_tb;
   localparam int CLASS_W = 3;
   localparam int CELLS_PER_INPUT = 3;
   localparam int CELLS = PORTS * CELLS_PER_INPUT;
-  localparam int RESET_CYCLES = 8;
+  // The 64 cycles of preset_n required after power-up, plus the 3-cycle reset
+  // latency
+  localparam int RESET_CYCLES = 64 + 3;
   // Control outputs must be known from this cycle of the reset on, after the
   // two synchronizer stages, the units' reset registers and the reset edge of
   // the units

@@ -245,9 +245,11 @@ uint64_t Env::read_counter(uint32_t addr) {
 }
 
 void Env::power_on() {
+    // The 64 cycles of preset_n required after power-up, plus the 3-cycle reset latency
+    constexpr int kPowerOnResetCycles = 64 + 3;
     rst_n = false;
     preset_n = false;
-    run(8);
+    run(kPowerOnResetCycles);
     rst_n = true;
     preset_n = true;
     run(4);
