@@ -118,6 +118,11 @@ int AdmissionModel::queue_of(const AdmitCell& cell) const {
 AdmissionModel::Leave AdmissionModel::leave_of(const Record& r) const {
     const AdmitCell& c = r.cell;
     Leave l;
+    if (r.kind == Kind::unseen) {
+        l.queue_latest = l.stored_latest = r.gone_by;
+        l.earliest = c.first;
+        return l;
+    }
     if (r.kind == Kind::killed) {
         const uint64_t end = std::max(c.first + kJoinDelay, c.last + kStreamDelay) + kFreeDelay;
         l.queue_latest = l.stored_latest = std::min(end, r.gone_by);
@@ -173,7 +178,7 @@ void AdmissionModel::sweep(int src, Visit visit) const {
             const Record& y = records_[list[joined]];
             if (y.cell.first + kJoinDelay > sample) break;
             const Leave l = leave_of(y);
-            const bool maybe = y.kind == Kind::killed || y.departed || y.unknown_fate;
+            const bool maybe = y.kind == Kind::killed || y.kind == Kind::unseen || y.departed || y.unknown_fate;
             const bool surely = y.kind == Kind::passed && y.departed && !y.unknown_fate;
             const size_t q = static_cast<size_t>(queue_of(y.cell));
             if (maybe && l.queue_latest > sample) {
@@ -225,11 +230,37 @@ AdmissionModel::Bounds AdmissionModel::bounds(uint64_t key) const {
     return found;
 }
 
+std::unordered_map<uint64_t, Fate> AdmissionModel::fates(const std::vector<uint64_t>& keys) const {
+    std::unordered_map<uint64_t, Fate> result;
+    std::vector<bool> inputs(static_cast<size_t>(ports_), false);
+    for (uint64_t key : keys) {
+        auto it = index_.find(key);
+        if (it != index_.end()) inputs[static_cast<size_t>(records_[it->second].cell.src)] = true;
+    }
+    std::unordered_map<uint64_t, bool> wanted;
+    for (uint64_t key : keys) wanted[key] = true;
+    for (int src = 0; src < ports_; ++src) {
+        if (!inputs[static_cast<size_t>(src)]) continue;
+        sweep(src, [&](size_t, const Record& x, const Bounds& b) {
+            if (!wanted.count(x.cell.key)) return;
+            const AdmitParams& p = x.cell.params;
+            Fate fate = Fate::either;
+            if (!x.unknown_fate && !admit_rule(b.length_min, b.class_min, p.pool - b.lossy_min, p.alpha_exp, p.beta_exp))
+                fate = Fate::refused;
+            else if (!x.unknown_fate &&
+                     admit_rule(b.length_max, b.class_max, p.pool - b.lossy_max, p.alpha_exp, p.beta_exp))
+                fate = Fate::admitted;
+            result[x.cell.key] = fate;
+        });
+    }
+    return result;
+}
+
 std::vector<std::string> AdmissionModel::audit() const {
     std::vector<std::string> errors;
     for (int src = 0; src < ports_; ++src) {
         sweep(src, [&](size_t index, const Record& x, const Bounds& b) {
-            if (index < next_audit_ || x.unknown_fate || x.kind == Kind::killed) return;
+            if (index < next_audit_ || x.unknown_fate || x.kind == Kind::killed || x.kind == Kind::unseen) return;
             const AdmitCell& c = x.cell;
             const AdmitParams& p = c.params;
             std::ostringstream what;

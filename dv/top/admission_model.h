@@ -52,6 +52,9 @@ struct AdmitCell {
     AdmitParams params;
 };
 
+// The verdict of a cell that the pins do not show, as the counts bound it
+enum class Fate { admitted, refused, either };
+
 class AdmissionModel {
 public:
     // Decision timing of doc/interface.rst (Admission), in cycles after the
@@ -73,6 +76,9 @@ public:
     void on_overrun(const AdmitCell& cell);
     // A cell that passed checks 1 to 4 and was ended by a framing error on a later beat
     void on_killed(const AdmitCell& cell);
+    // A multicast cell that passed checks 1 to 4 and lost every copy while it
+    // arrived. It may be stored until it reaches the head of its queue.
+    void on_unseen(const AdmitCell& cell) { add(cell, Kind::unseen); }
     // Free-list addresses an input has lost to uncorrectable errors leave its pool
     void set_lost_addresses(int src, int count) { lost_[static_cast<size_t>(src)] = count; }
     // First beat of a copy at an output
@@ -106,8 +112,13 @@ public:
     };
     Bounds bounds(uint64_t key) const;
 
+    // Verdicts of lossy cells whose fate the pins do not show (killed or
+    // unseen): refused when even the least refusing counts refuse, admitted
+    // when even the most refusing counts admit, and either otherwise
+    std::unordered_map<uint64_t, Fate> fates(const std::vector<uint64_t>& keys) const;
+
 private:
-    enum class Kind { passed, overrun, killed };
+    enum class Kind { passed, overrun, killed, unseen };
 
     struct Record {
         AdmitCell cell;

@@ -345,6 +345,37 @@ std::vector<std::string> admission_selftest() {
               "lossless: an overrun expected with room in the reserve is not caught");
     }
 
+    // Verdicts of killed cells. At P 3 three held cells leave F at zero, so a
+    // cell ended on its second beat is refused however soon it ends. Without
+    // the hold the three may have been taken before its sample cycle, though
+    // they leave the outputs after it, and the verdict is open. On an empty
+    // pool a killed cell is admitted.
+    {
+        const AdmitParams small = lossy_params(3, 7, 7);
+        for (bool held : {true, false}) {
+            Model model(4);
+            if (held) model.hold(0, 0x2, 1, 0, 60000);
+            for (int n = 0; n < 3; ++n) {
+                model.on_passed(unicast(n, 1, 1, 1000 + 40 * static_cast<uint64_t>(n), small));
+                model.on_departure(cell_key(0, static_cast<uint32_t>(n)), held ? 60100 + 4 * n : 1400 + 4 * n);
+            }
+            AdmitCell killed = unicast(3, 1, 1, 1300, small);
+            killed.last = 1301;
+            model.on_killed(killed);
+            const auto fates = model.fates({killed.key});
+            const Fate want = held ? Fate::refused : Fate::either;
+            check(fates.count(killed.key) && fates.at(killed.key) == want,
+                  held ? "a killed cell on a full pool is not refused" : "a killed cell beside cells that may have left is not open");
+        }
+        Model empty(4);
+        AdmitCell killed = unicast(0, 1, 1, 1000, small);
+        killed.last = 1001;
+        empty.on_killed(killed);
+        const auto fates = empty.fates({killed.key});
+        check(fates.count(killed.key) && fates.at(killed.key) == Fate::admitted,
+              "a killed cell on an empty pool is not admitted");
+    }
+
     // Each cell is audited once
     {
         Model model(4);

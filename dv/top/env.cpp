@@ -405,6 +405,7 @@ void Env::settle_counters() {
 
 std::vector<Env::CounterCheck> Env::expected_counters(bool exact_tx) {
     std::vector<CounterCheck> list;
+    const auto unseen = model.tally_unseen();
     for (int p = 0; p < kPorts; ++p) {
         for (int k = 0; k < 8; ++k) {
             std::ostringstream name;
@@ -413,19 +414,25 @@ std::vector<Env::CounterCheck> Env::expected_counters(bool exact_tx) {
         }
         for (int c = 0; c < kNumClasses; ++c) {
             for (int k = 0; k < 8; ++k) {
+                const SwitchModel::UnseenTally& u = unseen[p][c];
                 uint64_t want = model.predicted.per_class[p][c][k];
                 uint64_t slack = 0;
                 if (k == reg::kRxCells) {
-                    slack = model.reset_edge[p][c];
-                    want = model.passed[p][c] - scoreboard.missing[p][c] - slack;
+                    slack = model.reset_edge[p][c] + u.rx_maybe;
+                    want = model.passed[p][c] - scoreboard.missing[p][c] - u.rx_refused - slack;
                 }
                 if (k == reg::kTxCells) {
                     want = scoreboard.delivered[p][c];
                     if (!exact_tx) slack = down[p].cut_cells();
                 }
-                if (k == reg::kCongestionDrops) want = scoreboard.missing[p][c];
-                if (k == reg::kFlushDrops) slack = model.flush_slack[p][c];
-                if (k == reg::kFlushDrops) want += scoreboard.flushed[p][c];
+                if (k == reg::kCongestionDrops) {
+                    want = scoreboard.missing[p][c] + u.refused;
+                    slack = u.maybe_refused;
+                }
+                if (k == reg::kFlushDrops) {
+                    want += scoreboard.flushed[p][c] + u.copies;
+                    slack = model.flush_slack[p][c] + u.maybe_copies;
+                }
                 std::ostringstream name;
                 name << "port " << p << " class " << c << " counter " << k;
                 list.push_back({reg::class_counter(p, c, k), want, slack, name.str()});

@@ -225,6 +225,8 @@ struct ModelBench {
         model.on_rx(port, cycle++, beat, false, up);
     }
 
+    void idle(int port, uint64_t up = 0xFF) { model.on_rx(port, cycle++, LinkBeat{}, false, up); }
+
     void whole(int port, const Cell& c, uint64_t up = 0xFF) {
         for (int b = 0; b < 4; ++b) beat(port, c, b, b == 0, b == 3, up);
     }
@@ -365,6 +367,29 @@ void check_multicast(Checker& t) {
             "scoreboard: the copy for a port that is down is one flush drop, a port that does not exist none");
     m.whole(1, mcast(1, (1u << 7) | (1u << 12), 1), 0x7F);
     t.check(m.model.predicted.per_class[1][1][reg::kNodestDrops] == 1, "model: fanout with no port up is dropped");
+
+    // Port 2 down in an idle cycle between beats 1 and 2 and up again by
+    // the last beat: no copy for 2, which is one flush drop
+    const Cell flap = mcast(3, (1u << 2) | (1u << 5), 0);
+    m.beat(3, flap, 0, true, false);
+    m.beat(3, flap, 1, false, false);
+    m.idle(3, 0xFB);
+    m.beat(3, flap, 2, false, false);
+    m.beat(3, flap, 3, false, true);
+    t.check(m.scoreboard.pending() == 1, "model: an output down during arrival gets no copy");
+    m.scoreboard.deliver({5, 0, flap.words, 200});
+    t.check(m.scoreboard.flushed[3][0] == 1, "model: the copy lost during arrival is one flush drop");
+
+    // Both outputs down by the last beat: no copy, two flush drops once admitted
+    const Cell gone = mcast(4, (1u << 2) | (1u << 5), 0);
+    m.beat(4, gone, 0, true, false);
+    m.beat(4, gone, 1, false, false, 0xDB);
+    m.beat(4, gone, 2, false, false);
+    m.beat(4, gone, 3, false, true);
+    const auto tally = m.model.tally_unseen();
+    t.check(m.scoreboard.pending() == 0 && tally[4][0].copies == 2 && tally[4][0].refused == 0,
+            "model: a lossless cell that loses every copy during arrival adds one flush drop per copy");
+    t.check(m.model.passed[4][0] == 1, "model: a cell that loses every copy during arrival still passes admission");
     t.check(m.errors.empty(), "model: no errors in the multicast streams");
 
     std::vector<std::string> errors;

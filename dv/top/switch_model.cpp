@@ -91,12 +91,22 @@ AdmitCell SwitchModel::admit_cell(const Framer& f, int port, uint64_t cycle) con
     return cell;
 }
 
+// A cell that passed checks 1 to 4 gets its verdict however soon a framing
+// error ends it, so a refusal or an overrun is counted as for a whole cell
 void SwitchModel::kill_cell(int port, uint64_t cycle) {
     Framer& f = framers_[port];
     if (!f.active) return;
     f.active = false;
     ++cells_killed;
-    if (admission && f.verdict == Verdict::pass) admission->on_killed(admit_cell(f, port, cycle));
+    if (f.verdict == Verdict::pass) {
+        if (overruns_.erase(f.key)) {
+            ++predicted.per_port[port][reg::kProtocolErrors];
+            if (admission) admission->on_overrun(admit_cell(f, port, cycle));
+        } else {
+            if (admission) admission->on_killed(admit_cell(f, port, cycle));
+            if (!config_->lossless(f.mapped)) unseen.push_back({f.key, port, f.mapped, true, false, 0});
+        }
+    }
     scoreboard_->note_drop(f.key, "framing error");
     store_->erase(f.key);
 }
@@ -151,14 +161,22 @@ void SwitchModel::complete_cell(int port, uint64_t cycle) {
         msg << "testbench: cell from port " << port << " carries source " << header.src;
         errors_(msg.str());
     }
+    const uint32_t copies = header.mcast ? copy_mask(header.fanout, f.up_mask) : 0;
+    const int lost = header.mcast ? __builtin_popcount(copy_mask(header.fanout, ~f.up_mask)) : 0;
+    if (header.mcast && copies == 0) {
+        // Every output went down after the first beat
+        if (admission) admission->on_unseen(admit_cell(f, port, cycle));
+        unseen.push_back({f.key, port, f.mapped, cell.lossy, true, lost});
+        scoreboard_->note_drop(f.key, "every output down during arrival");
+        return;
+    }
     if (admission) admission->on_passed(admit_cell(f, port, cycle));
     if (!header.mcast) {
         cell.dest = header.dest;
         scoreboard_->expect(cell);
         return;
     }
-    const uint32_t copies = copy_mask(header.fanout, f.up_mask);
-    cell.flushed = __builtin_popcount(copy_mask(header.fanout, ~f.up_mask));
+    cell.flushed = lost;
     for (int out = 0; out < ports_; ++out) {
         if (!((copies >> out) & 1)) continue;
         cell.dest = out;
@@ -193,6 +211,8 @@ void SwitchModel::on_rx(int port, uint64_t cycle, const LinkBeat& beat, bool cor
         f.state = Frame::idle;
         return;
     }
+    // A fanout port that is down in any cycle of the cell gets no copy
+    if (f.active && f.state == Frame::in_cell) f.up_mask &= up_mask;
     if (!beat.valid) return;
 
     for (int w = 0; w < kBeatWords && f.state == Frame::in_cell; ++w) f.words[f.beat * kBeatWords + w] = beat.data[w];
@@ -266,8 +286,40 @@ void SwitchModel::on_credit_pins(int port, uint64_t cycle, bool port_up, bool cr
     }
 }
 
+std::vector<std::array<SwitchModel::UnseenTally, kNumClasses>> SwitchModel::tally_unseen() const {
+    std::vector<std::array<UnseenTally, kNumClasses>> tally(static_cast<size_t>(ports_));
+    std::vector<uint64_t> keys;
+    for (const Unseen& u : unseen)
+        if (u.lossy) keys.push_back(u.key);
+    const auto fates = admission ? admission->fates(keys) : std::unordered_map<uint64_t, Fate>{};
+    for (const Unseen& u : unseen) {
+        UnseenTally& t = tally[static_cast<size_t>(u.port)][static_cast<size_t>(u.cls)];
+        Fate fate = Fate::admitted;
+        if (u.lossy) {
+            auto found = fates.find(u.key);
+            fate = found == fates.end() ? Fate::either : found->second;
+        }
+        const uint64_t rx = u.counts_rx ? 1 : 0;
+        const uint64_t copies = static_cast<uint64_t>(u.lost_copies);
+        switch (fate) {
+            case Fate::admitted: t.copies += copies; break;
+            case Fate::refused:
+                ++t.refused;
+                t.rx_refused += rx;
+                break;
+            case Fate::either:
+                ++t.maybe_refused;
+                t.rx_maybe += rx;
+                t.maybe_copies += copies;
+                break;
+        }
+    }
+    return tally;
+}
+
 void SwitchModel::register_reset() {
     predicted.clear();
+    unseen.clear();
     for (auto& row : passed) row.fill(0);
     for (auto& row : reset_edge) row.fill(0);
     for (auto& row : flush_slack) row.fill(0);

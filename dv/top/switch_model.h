@@ -3,6 +3,7 @@
 
 #include <array>
 #include <cstdint>
+#include <unordered_map>
 #include <unordered_set>
 #include <vector>
 
@@ -67,6 +68,32 @@ public:
     uint64_t cells_killed = 0;
 
     Verdict judge(int port, const CellWords& words, int vc, uint64_t up_mask, int& mapped) const;
+
+    // Cells that passed checks 1 to 4 but whose verdict the pins do not
+    // show: a cell ended by a framing error, and a multicast cell that lost
+    // every copy while it arrived. A lossy one is judged by the admission
+    // model's bounds on the counts of its sample cycle.
+    struct Unseen {
+        uint64_t key = 0;
+        int port = 0;
+        int cls = 0;
+        bool lossy = false;
+        bool counts_rx = false;  // RX_CELLS counts it when admitted
+        int lost_copies = 0;     // FLUSH_DROPS it adds when admitted
+    };
+    std::vector<Unseen> unseen;
+
+    // What the unseen cells add to the counters of one input and class. A
+    // cell whose verdict the bounds leave open adds to the `maybe` fields.
+    struct UnseenTally {
+        uint64_t refused = 0;
+        uint64_t maybe_refused = 0;
+        uint64_t rx_refused = 0;
+        uint64_t rx_maybe = 0;
+        uint64_t copies = 0;
+        uint64_t maybe_copies = 0;
+    };
+    std::vector<std::array<UnseenTally, kNumClasses>> tally_unseen() const;
 
     // Outputs that get a copy of a multicast cell: its fanout less the ports that are down
     uint32_t copy_mask(uint32_t fanout, uint64_t up_mask) const;

@@ -181,3 +181,15 @@ $(eval $(call mcq_top_test,tx_credits_runtime,top8,+seed=tx_credits_runtime_8p))
 $(eval $(call mcq_top_test,mcast_weight_lowered,top8,+seed=mcast_weight_lowered_8p +from=48 +to=2 +oq_limit=16))
 $(eval $(call mcq_top_test,ecc_log_clear_same_cycle,top8,+seed=ecc_log_clear_same_cycle_8p))
 $(eval $(call mcq_top_test,ecc_log_lowest_port,top8,+seed=ecc_log_lowest_port_8p))
+# Cells whose arrival spans a port disable: multicast outputs that go down between the first and last beat, a
+# multicast cell held behind its head, every output down, unicast cells; then verdicts of cells cut short by rx_eop
+# on beat 1, one to seven cycles after beat 0
+$(eval $(call mcq_top_test,arrival_mcast_flap,top8,+seed=arrival_mcast_flap_8p))
+$(eval $(call mcq_top_test,arrival_mcast_held,top8,+seed=arrival_mcast_held_8p))
+$(eval $(call mcq_top_test,arrival_mcast_held_late,top8,+seed=arrival_mcast_held_late_8p +late=1))
+$(eval $(call mcq_top_test,arrival_mcast_complete,top8,+seed=arrival_mcast_complete_8p +complete=1))
+$(eval $(call mcq_top_test,arrival_mcast_all_down,top8,+seed=arrival_mcast_all_down_8p))
+$(eval $(call mcq_top_test,arrival_mcast_all_down_lossless,top8,+seed=arrival_mcast_all_down_lossless_8p +lossless=1))
+$(eval $(call mcq_top_test,arrival_unicast_drain,top8,+seed=arrival_unicast_drain_8p))
+$(eval $(call mcq_top_test,arrival_unicast_flap,top8,+seed=arrival_unicast_flap_8p +flap=1))
+$(eval $(call mcq_top_test,arrival_truncated_verdicts,top8,+seed=arrival_truncated_verdicts_8p))

@@ -1175,6 +1175,11 @@ void test_tx_credits_runtime(Env& env, const TestArgs& args);
 void test_mcast_weight_lowered(Env& env, const TestArgs& args);
 void test_ecc_log_clear_same_cycle(Env& env, const TestArgs& args);
 void test_ecc_log_lowest_port(Env& env, const TestArgs& args);
+void test_arrival_mcast_flap(Env& env, const TestArgs& args);
+void test_arrival_mcast_held(Env& env, const TestArgs& args);
+void test_arrival_mcast_all_down(Env& env, const TestArgs& args);
+void test_arrival_unicast(Env& env, const TestArgs& args);
+void test_arrival_truncated_verdicts(Env& env, const TestArgs& args);
 
 const TestEntry* find_test(const std::string& test) {
     static const std::vector<TestEntry> table = {
@@ -1247,6 +1252,12 @@ const TestEntry* find_test(const std::string& test) {
         {"mcast_weight_lowered", true, test_mcast_weight_lowered},
         {"ecc_log_clear_same_cycle", true, test_ecc_log_clear_same_cycle},
         {"ecc_log_lowest_port", true, test_ecc_log_lowest_port},
+        {"arrival_mcast_flap", true, test_arrival_mcast_flap},
+        {"arrival_mcast_held", true, test_arrival_mcast_held},
+        {"arrival_mcast_complete", true, test_arrival_mcast_held},
+        {"arrival_mcast_all_down", true, test_arrival_mcast_all_down},
+        {"arrival_unicast", true, test_arrival_unicast},
+        {"arrival_truncated_verdicts", true, test_arrival_truncated_verdicts},
     };
     const TestEntry* best = nullptr;
     size_t best_length = 0;

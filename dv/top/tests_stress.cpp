@@ -609,6 +609,7 @@ void StressRun::check_accounting() {
     std::vector<Range> ranges;
     const auto& sb = env_.scoreboard;
     const auto& model = env_.model;
+    const auto unseen = model.tally_unseen();
     for (int p = 0; p < ports; ++p) {
         for (int k = 0; k < 8; ++k) {
             uint64_t want = model.predicted.per_port[p][k];
@@ -618,24 +619,25 @@ void StressRun::check_accounting() {
         }
         for (int c = 0; c < kNumClasses; ++c) {
             for (int k = 0; k < 8; ++k) {
+                const SwitchModel::UnseenTally& u = unseen[p][c];
                 uint64_t low = model.predicted.per_class[p][c][k];
                 uint64_t high = low;
                 switch (k) {
                     case reg::kRxCells:
-                        high = model.passed[p][c] - sb.missing[p][c];
-                        low = high - std::min(high, model.reset_edge[p][c] + lossy_lost[p][c]);
+                        high = model.passed[p][c] - sb.missing[p][c] - u.rx_refused;
+                        low = high - std::min(high, model.reset_edge[p][c] + lossy_lost[p][c] + u.rx_maybe);
                         break;
                     case reg::kTxCells:
                         low = sb.delivered[p][c];
                         high = low + env_.down[p].cut_cells();
                         break;
                     case reg::kCongestionDrops:
-                        low = sb.missing[p][c];
-                        high = low + lossy_lost[p][c];
+                        low = sb.missing[p][c] + u.refused;
+                        high = low + lossy_lost[p][c] + u.maybe_refused;
                         break;
                     case reg::kFlushDrops:
-                        low += sb.flushed[p][c];
-                        high = low + model.flush_slack[p][c] + ambiguous[p][c];
+                        low += sb.flushed[p][c] + u.copies;
+                        high = low + model.flush_slack[p][c] + ambiguous[p][c] + u.maybe_copies;
                         break;
                     default: break;
                 }
@@ -663,8 +665,10 @@ void StressRun::check_accounting() {
                 const uint64_t sent = seen[base + reg::kTxCells];
                 const uint64_t cut = sent > sb.delivered[p][c] ? sent - sb.delivered[p][c] : 0;
                 total += seen[base + reg::kFlushDrops] + seen[base + reg::kCongestionDrops] + cut;
-                certain += model.predicted.per_class[p][c][reg::kFlushDrops] + sb.flushed[p][c] + sb.missing[p][c];
-                slack += model.flush_slack[p][c];
+                const SwitchModel::UnseenTally& u = unseen[p][c];
+                certain += model.predicted.per_class[p][c][reg::kFlushDrops] + sb.flushed[p][c] + sb.missing[p][c] +
+                           u.refused + u.copies;
+                slack += model.flush_slack[p][c] + u.maybe_refused + u.maybe_copies;
             }
             const uint64_t low = certain + sum_low[c];
             const uint64_t high = certain + sum_high[c] + slack;
