@@ -399,9 +399,8 @@ void test_arrival_unicast(Env& env, const TestArgs& args) {
         env.require(flushed.size() == 1, "the model should discard the cell for output 1");
         enable_port(env, lost);
     }
-    std::printf("INFO beats in cycles %llu to %llu, port_up of port 1 low from %s, DISABLED read in cycle %llu\n",
+    std::printf("INFO beats in cycles %llu to %llu, DISABLED read in cycle %llu\n",
                 static_cast<unsigned long long>(script.first()), static_cast<unsigned long long>(script.last()),
-                watch.low_within(script.first(), script.first() + 16) ? "the first beat on" : "later",
                 static_cast<unsigned long long>(disabled));
 
     // A discarded cell never reaches an output, which the audit must not take for a refusal
