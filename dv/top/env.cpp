@@ -127,15 +127,19 @@ void Env::drive_inputs() {
 void Env::sample_outputs() {
     Vmcq_top& t = *top_;
 
-    // Both resets take effect and end two cycles after the pin
-    if (core_reset_ && !rst_history_[1]) reset_end_ = cycle;
-    if (!core_reset_ && rst_history_[1]) admission.on_core_reset(cycle);
-    core_reset_ = rst_history_[1];
-    if (!preset_active_ && preset_history_[1]) admission.on_core_reset(cycle);
-    preset_active_ = preset_history_[1];
-    rst_history_[1] = rst_history_[0];
+    // Resets as the units see them, kResetLatency cycles after the pins
+    const bool core_reset = rst_history_.back();
+    const bool preset_active = preset_history_.back();
+    if (core_reset_ && !core_reset) reset_end_ = cycle;
+    if (!core_reset_ && core_reset) admission.on_core_reset(cycle);
+    core_reset_ = core_reset;
+    if (!preset_active_ && preset_active) admission.on_core_reset(cycle);
+    preset_active_ = preset_active;
+    for (int k = kResetLatency - 1; k > 0; --k) {
+        rst_history_[k] = rst_history_[k - 1];
+        preset_history_[k] = preset_history_[k - 1];
+    }
     rst_history_[0] = !rst_n;
-    preset_history_[1] = preset_history_[0];
     preset_history_[0] = !preset_n;
 
     up_mask_ = 0;

@@ -1,6 +1,7 @@
 // Testbench environment around the switch top
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <functional>
 #include <memory>
@@ -57,6 +58,9 @@ public:
 
     bool rst_n = true;
     bool preset_n = true;
+
+    // Both resets take effect, and end, this many cycles after the pin changes
+    static constexpr int kResetLatency = 2;
 
     // Clock
     void step();
@@ -126,8 +130,8 @@ private:
     std::vector<LinkBeat> rx_now_;
     std::vector<uint32_t> seq_;
     uint64_t up_mask_ = 0;
-    bool rst_history_[2] = {false, false};
-    bool preset_history_[2] = {false, false};
+    std::array<bool, kResetLatency> rst_history_{};
+    std::array<bool, kResetLatency> preset_history_{};
     bool core_reset_ = true;
     bool preset_active_ = true;
     bool reset_seen_ = false;

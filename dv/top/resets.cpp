@@ -144,7 +144,7 @@ void test_resets(Env& env, const TestArgs& args) {
     env.on_cycle.clear();
 
     env.rst_n = true;
-    env.run(2);
+    env.run(Env::kResetLatency);
     const uint64_t reset_end = env.cycle;
     probe_next_cycle(env, probe, 4);
     env.apb.idle_chance = 0.0;
@@ -189,7 +189,7 @@ void test_resets(Env& env, const TestArgs& args) {
 
     std::printf("INFO preset_n released at cycle %llu\n", static_cast<unsigned long long>(env.cycle));
     env.preset_n = true;
-    env.run(2);
+    env.run(Env::kResetLatency);
     env.model.register_reset();
     env.scoreboard.reset_counts();
     for (const auto& cell : in_flight) {

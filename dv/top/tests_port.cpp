@@ -215,7 +215,7 @@ void test_port_disable_after_reset(Env& env, const TestArgs& args) {
     env.scoreboard.loosen_pending();
     env.run(60);
     env.rst_n = true;
-    env.run(2);
+    env.run(Env::kResetLatency);
     env.apb.idle_chance = 0.0;
     env.config.ports[port].enable = false;
     const uint64_t write_start = env.cycle;
@@ -248,7 +248,7 @@ void test_port_disable_after_reset(Env& env, const TestArgs& args) {
     env.scoreboard.loosen_pending();
     env.run(60);
     env.preset_n = true;
-    env.run(2);
+    env.run(Env::kResetLatency);
     env.model.register_reset();
     env.scoreboard.reset_counts();
     env.config = SwitchConfig(env.ports);
@@ -292,7 +292,7 @@ void test_port_disable_after_reset(Env& env, const TestArgs& args) {
     env.run_until([&] { return env.register_reset(); }, 4);
     env.run(60);
     env.preset_n = true;
-    env.run(2);
+    env.run(Env::kResetLatency);
     env.model.register_reset();
     env.scoreboard.reset_counts();
     env.config = SwitchConfig(env.ports);

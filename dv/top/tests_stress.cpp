@@ -448,7 +448,7 @@ void StressRun::reset_event(bool core) {
         ledger_.loosen(~0ull, true);
         env_.run(static_cast<uint64_t>(env_.rng.range(20, 80)));
         env_.rst_n = true;
-        env_.run(2);
+        env_.run(Env::kResetLatency);
         // An APB access in the first cycle after the reset ends
         env_.apb.idle_chance = 0.0;
         env_.require(env_.read(reg::kPortUpMin) == static_cast<uint32_t>(env_.config.port_up_min),
@@ -477,7 +477,7 @@ void StressRun::reset_event(bool core) {
     env_.run(static_cast<uint64_t>(env_.rng.range(30, 60)));
     env_.require(env_.apb.busy(), "APB transfer completed while preset_n was asserted");
     env_.preset_n = true;
-    env_.run(2);
+    env_.run(Env::kResetLatency);
     env_.model.register_reset();
     env_.scoreboard.reset_counts();
     ledger_.clear_counts();
