@@ -181,3 +181,8 @@ $(eval $(call mcq_top_test,tx_credits_runtime,top8,+seed=tx_credits_runtime_8p))
 $(eval $(call mcq_top_test,mcast_weight_lowered,top8,+seed=mcast_weight_lowered_8p +from=48 +to=2 +oq_limit=16))
 $(eval $(call mcq_top_test,ecc_log_clear_same_cycle,top8,+seed=ecc_log_clear_same_cycle_8p))
 $(eval $(call mcq_top_test,ecc_log_lowest_port,top8,+seed=ecc_log_lowest_port_8p))
+# port_up low time over resets, disables and enables, and the reset cycles at port_up
+$(eval $(call mcq_top_test,port_up_low_both_resets,top8,+seed=port_up_low_both_resets_8p))
+$(eval $(call mcq_top_test,port_up_low_core_reset,top8,+seed=port_up_low_core_reset_8p))
+$(eval $(call mcq_top_test,port_up_low_disabled_reset,top8,+seed=port_up_low_disabled_reset_8p))
+$(eval $(call mcq_top_test,port_up_low_register_reset,top8,+seed=port_up_low_register_reset_8p))

@@ -1175,6 +1175,10 @@ void test_tx_credits_runtime(Env& env, const TestArgs& args);
 void test_mcast_weight_lowered(Env& env, const TestArgs& args);
 void test_ecc_log_clear_same_cycle(Env& env, const TestArgs& args);
 void test_ecc_log_lowest_port(Env& env, const TestArgs& args);
+void test_port_up_low_both_resets(Env& env, const TestArgs& args);
+void test_port_up_low_core_reset(Env& env, const TestArgs& args);
+void test_port_up_low_disabled_reset(Env& env, const TestArgs& args);
+void test_port_up_low_register_reset(Env& env, const TestArgs& args);
 
 const TestEntry* find_test(const std::string& test) {
     static const std::vector<TestEntry> table = {
@@ -1247,6 +1251,10 @@ const TestEntry* find_test(const std::string& test) {
         {"mcast_weight_lowered", true, test_mcast_weight_lowered},
         {"ecc_log_clear_same_cycle", true, test_ecc_log_clear_same_cycle},
         {"ecc_log_lowest_port", true, test_ecc_log_lowest_port},
+        {"port_up_low_both_resets", true, test_port_up_low_both_resets},
+        {"port_up_low_core_reset", true, test_port_up_low_core_reset},
+        {"port_up_low_disabled_reset", true, test_port_up_low_disabled_reset},
+        {"port_up_low_register_reset", true, test_port_up_low_register_reset},
     };
     const TestEntry* best = nullptr;
     size_t best_length = 0;
