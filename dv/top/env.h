@@ -60,7 +60,7 @@ public:
     bool preset_n = true;
 
     // Both resets take effect, and end, this many cycles after the pin changes
-    static constexpr int kResetLatency = 2;
+    static constexpr int kResetLatency = 3;
 
     // Clock
     void step();

@@ -23,17 +23,17 @@ constexpr uint32_t kStatusDisabled = 0x4;
 // in cycle 3 and an enable raises it in cycle 3 at the earliest
 constexpr uint64_t kPortCtrlEffect = 3;
 
-// Cycles at the pins for a reset pin that first changes in cycle `pin`. A
-// reset is in effect in the units from cycle pin + kResetLatency, and port_up,
-// like every output, changes on the clock edge that ends the cycle in which
-// its unit decides. The core reset therefore lowers port_up one cycle after it
-// takes effect, and a port whose low time is already met rises one cycle
-// after the reset ends. The register reset clears PORT_CTRL.ENABLE on the
-// edge that ends its first cycle, as a disable write completing in that
-// cycle would.
+// Cycles at the pins for a reset pin that first changes in cycle `pin`. The
+// units see a reset from cycle pin + kResetLatency, as they would see a
+// register written in the cycle before, and port_up follows such a change two
+// cycles later (cycle 3 of a PORT_CTRL write). A port whose low time is met
+// therefore rises two cycles after the core reset ends, and the register
+// reset lowers port_up two cycles after it takes effect. The core reset
+// lowers port_up at once, that is on the edge that ends its first cycle.
+constexpr uint64_t kUnitsToPortUp = kPortCtrlEffect - 1;
 uint64_t core_reset_fall(uint64_t pin) { return pin + Env::kResetLatency + 1; }
-uint64_t core_reset_rise(uint64_t pin) { return pin + Env::kResetLatency + 1; }
-uint64_t register_reset_fall(uint64_t pin) { return pin + Env::kResetLatency + kPortCtrlEffect; }
+uint64_t core_reset_rise(uint64_t pin) { return pin + Env::kResetLatency + kUnitsToPortUp; }
+uint64_t register_reset_fall(uint64_t pin) { return pin + Env::kResetLatency + kUnitsToPortUp; }
 
 // An enabled port rises once it has been low for PORT_UP_MIN and whatever else holds it has let go
 uint64_t rise_after(uint64_t fall, uint64_t min_low, uint64_t allowed) { return std::max(fall + min_low, allowed); }
@@ -198,9 +198,9 @@ void check_reset_edges(Env& env, const PortUpEdges& edges, uint64_t pin, uint64_
 // An enable written while the port is low: the rise must come in cycle 3 of
 // the write or once the port has been low for PORT_UP_MIN, whichever is later
 void check_enable_rise(Env& env, const PortUpEdges& edges, int port, uint64_t fall, uint64_t written,
-                       const std::string& name) {
+                       const std::string& name, uint64_t reset_rise = 0) {
     const uint64_t min_low = static_cast<uint64_t>(env.config.port_up_min);
-    const uint64_t want = rise_after(fall, min_low, written + kPortCtrlEffect);
+    const uint64_t want = rise_after(fall, min_low, std::max(written + kPortCtrlEffect, reset_rise));
     const uint64_t rise = edges.first(port, true, fall);
     std::printf("MEASURE %s: port %d low from %llu, enable completed in %llu, port_up rose in %s (cycle %lld of the "
                 "write, %llu expected, low %lld cycles)\n",
@@ -251,18 +251,18 @@ void test_port_up_low_both_resets(Env& env, const TestArgs& args) {
 
     check_reset_edges(env, edges, pin, core_reset_fall(pin), 0, 0, "rst_n and preset_n");
     check_enable_rise(env, edges, first, edges.first(first, false, pin), written_first, "both resets, first enable");
-    check_enable_rise(env, edges, second, edges.first(second, false, pin), written_second, "both resets, second enable");
+    check_enable_rise(env, edges, second, edges.first(second, false, pin), written_second,
+                      "both resets, second enable");
     for (int p = 0; p < env.ports; ++p)
-        if (p != first && p != second && edges.first(p, true, release) != kNever)
+        if (p != first && p != second && edges.first(p, true, edges.first(p, false, pin)) != kNever)
             env.error("port " + std::to_string(p) + " rose after both resets without an enable");
     carry_cells(env, {first, second});
 }
 
-// rst_n low for 10 cycles with every port up: every port_up falls in the cycle
-// after the reset takes effect and stays low exactly PORT_UP_MIN cycles. A disable followed by
-// an enable once DISABLED reads one also gives exactly PORT_UP_MIN, at ports 1
-// and 6. Then rst_n low for 200 cycles: every port rises in the cycle after
-// the reset ends.
+// rst_n low for 10 cycles with every port up: every port_up falls at once and
+// stays low exactly PORT_UP_MIN cycles. A disable followed by an enable once
+// DISABLED reads one also gives exactly PORT_UP_MIN, at ports 1 and 6. Then
+// rst_n low for 200 cycles: every port rises two cycles after the reset ends.
 void test_port_up_low_core_reset(Env& env, const TestArgs& args) {
     const uint64_t short_hold = args.number("hold", 10);
     const uint64_t long_hold = args.number("long_hold", 200);
@@ -308,7 +308,8 @@ void test_port_up_low_core_reset(Env& env, const TestArgs& args) {
         check_reset_edges(env, edges, pin, core_reset_fall(pin), port_mask_of(everyone), core_reset_rise(release),
                           "rst_n long");
         const uint64_t rise = edges.first(0, true, release);
-        std::printf("MEASURE rst_n long: pin high from %llu, port_up of port 0 rose in %s (%lld cycles after the pin)\n",
+        std::printf("MEASURE rst_n long: pin high from %llu, port_up of port 0 rose in %s (%lld cycles after the "
+                    "pin)\n",
                     static_cast<unsigned long long>(release), cycle_text(rise).c_str(),
                     rise == kNever ? -1ll : static_cast<long long>(rise - release));
     }
@@ -316,12 +317,13 @@ void test_port_up_low_core_reset(Env& env, const TestArgs& args) {
 }
 
 // Ports 3 and 4 disabled and down for 300 cycles, then rst_n low for 10
-// cycles. An enable of port 3 started in the first cycle after the reset ends,
-// and one of port 4 a few cycles later, must each raise port_up in cycle 3 of
-// the write, while the other ports rise PORT_UP_MIN after their fall.
+// cycles. An enable of port 3 completing 4 cycles after the release, and one
+// of port 4 a few cycles later, must each raise port_up in cycle 3 of the
+// write, while the other ports rise PORT_UP_MIN after their fall.
 void test_port_up_low_disabled_reset(Env& env, const TestArgs& args) {
     const uint64_t down_for = args.number("down_for", 300);
     const uint64_t hold = args.number("hold", 10);
+    const uint64_t write_at = args.number("write_at", 4);
     const int first = 3, second = 4;
     lossless_class_zero(env);
     const std::vector<int> everyone = ports_except(env, 0);
@@ -329,8 +331,11 @@ void test_port_up_low_disabled_reset(Env& env, const TestArgs& args) {
 
     PortUpEdges edges(env);
     std::vector<uint64_t> fall(static_cast<size_t>(env.ports), kNever);
+    uint64_t write_length = 2;
     for (int port : {first, second}) {
-        const uint64_t disabled = set_enable(env, port, false, env.cycle);
+        const uint64_t start = env.cycle;
+        const uint64_t disabled = set_enable(env, port, false, start);
+        write_length = disabled - start + 1;
         if (!read_disabled(env, port, disabled + 2000))
             throw TestFailure("PORT_STATUS of port " + std::to_string(port) + " never read DISABLED");
         fall[port] = edges.first(port, false, disabled);
@@ -341,8 +346,11 @@ void test_port_up_low_disabled_reset(Env& env, const TestArgs& args) {
 
     const uint64_t pin = pulse_resets(env, true, false, hold);
     const uint64_t release = env.cycle;
-    const uint64_t written_first = set_enable(env, first, true, release + Env::kResetLatency);
+    const uint64_t written_first = set_enable(env, first, true, release + write_at + 1 - write_length);
     const uint64_t written_second = set_enable(env, second, true, env.cycle + 3);
+    std::printf("INFO enables of ports %d and %d completed %llu and %llu cycles after the release\n", first, second,
+                static_cast<unsigned long long>(written_first - release),
+                static_cast<unsigned long long>(written_second - release));
     wait_up(env, port_mask_of(everyone), 400, "after rst_n");
 
     std::vector<int> others;
@@ -356,16 +364,18 @@ void test_port_up_low_disabled_reset(Env& env, const TestArgs& args) {
         expect_at(env, "port " + std::to_string(p) + " port_up rose", edges.first(p, true, other_fall),
                   rise_after(other_fall, min_low, core_reset_rise(release)));
     }
-    check_enable_rise(env, edges, first, fall[first], written_first, "disabled over rst_n, first enable");
-    check_enable_rise(env, edges, second, fall[second], written_second, "disabled over rst_n, second enable");
+    check_enable_rise(env, edges, first, fall[first], written_first, "disabled over rst_n, first enable",
+                      core_reset_rise(release));
+    check_enable_rise(env, edges, second, fall[second], written_second, "disabled over rst_n, second enable",
+                      core_reset_rise(release));
     carry_cells(env, everyone);
 }
 
 // preset_n alone for 10 cycles with every port up. PORT_CTRL.ENABLE returns
-// to zero, so every port_up falls as after a disable write. Port 1 is enabled
-// as soon as it reads DISABLED, before its low time is met, and rises
-// PORT_UP_MIN after its fall; port 6 is enabled after that and rises in cycle
-// 3 of its write.
+// to zero, so every port_up falls two cycles after the reset takes effect.
+// Port 1 is enabled as soon as it reads DISABLED, before its low time is met,
+// and rises PORT_UP_MIN after its fall. Port 6 is enabled after that and
+// rises in cycle 3 of its write.
 void test_port_up_low_register_reset(Env& env, const TestArgs& args) {
     const uint64_t hold = args.number("hold", 10);
     const int early = 1, late = 6;
@@ -386,8 +396,10 @@ void test_port_up_low_register_reset(Env& env, const TestArgs& args) {
     if (!read_disabled(env, early, release + 2000)) throw TestFailure("PORT_STATUS of port 1 never read DISABLED");
     const uint64_t written_early = set_enable(env, early, true, env.cycle);
     if (written_early + kPortCtrlEffect >= fall_want + min_low)
-        throw TestFailure("the disable sequence after preset_n outlasted PORT_UP_MIN, so the low time cannot be checked");
-    if (!read_disabled(env, late, fall_want + min_low + 20)) throw TestFailure("PORT_STATUS of port 6 never read DISABLED");
+        throw TestFailure(
+            "the disable sequence after preset_n outlasted PORT_UP_MIN, so the low time cannot be checked");
+    if (!read_disabled(env, late, fall_want + min_low + 20))
+        throw TestFailure("PORT_STATUS of port 6 never read DISABLED");
     const uint64_t written_late = set_enable(env, late, true, std::max(env.cycle, fall_want + min_low + 20));
     wait_up(env, port_bit(early) | port_bit(late), 400, "after preset_n");
 
@@ -395,10 +407,11 @@ void test_port_up_low_register_reset(Env& env, const TestArgs& args) {
         const uint64_t fall = edges.first(p, false, pin);
         expect_at(env, "preset_n: port " + std::to_string(p) + " port_up fell", fall, fall_want);
         if (p == 0)
-            std::printf("MEASURE preset_n: pin low from %llu, port_up of port 0 low from %s (%lld cycles after the pin)\n",
+            std::printf("MEASURE preset_n: pin low from %llu, port_up of port 0 low from %s (%lld cycles after the "
+                        "pin)\n",
                         static_cast<unsigned long long>(pin), cycle_text(fall).c_str(),
                         fall == kNever ? -1ll : static_cast<long long>(fall - pin));
-        if (p != early && p != late && edges.first(p, true, release) != kNever)
+        if (p != early && p != late && fall != kNever && edges.first(p, true, fall) != kNever)
             env.error("port " + std::to_string(p) + " rose after preset_n without an enable");
     }
     check_enable_rise(env, edges, early, edges.first(early, false, pin), written_early, "preset_n, early enable");
