@@ -193,3 +193,8 @@ $(eval $(call mcq_top_test,arrival_mcast_all_down_lossless,top8,+seed=arrival_mc
 $(eval $(call mcq_top_test,arrival_unicast_drain,top8,+seed=arrival_unicast_drain_8p))
 $(eval $(call mcq_top_test,arrival_unicast_flap,top8,+seed=arrival_unicast_flap_8p +flap=1))
 $(eval $(call mcq_top_test,arrival_truncated_verdicts,top8,+seed=arrival_truncated_verdicts_8p))
+# port_up low time over resets, disables and enables, and the reset cycles at port_up
+$(eval $(call mcq_top_test,port_up_low_both_resets,top8,+seed=port_up_low_both_resets_8p))
+$(eval $(call mcq_top_test,port_up_low_core_reset,top8,+seed=port_up_low_core_reset_8p))
+$(eval $(call mcq_top_test,port_up_low_disabled_reset,top8,+seed=port_up_low_disabled_reset_8p))
+$(eval $(call mcq_top_test,port_up_low_register_reset,top8,+seed=port_up_low_register_reset_8p))

@@ -1180,6 +1180,10 @@ void test_arrival_mcast_held(Env& env, const TestArgs& args);
 void test_arrival_mcast_all_down(Env& env, const TestArgs& args);
 void test_arrival_unicast(Env& env, const TestArgs& args);
 void test_arrival_truncated_verdicts(Env& env, const TestArgs& args);
+void test_port_up_low_both_resets(Env& env, const TestArgs& args);
+void test_port_up_low_core_reset(Env& env, const TestArgs& args);
+void test_port_up_low_disabled_reset(Env& env, const TestArgs& args);
+void test_port_up_low_register_reset(Env& env, const TestArgs& args);
 
 const TestEntry* find_test(const std::string& test) {
     static const std::vector<TestEntry> table = {
@@ -1258,6 +1262,10 @@ const TestEntry* find_test(const std::string& test) {
         {"arrival_mcast_all_down", true, test_arrival_mcast_all_down},
         {"arrival_unicast", true, test_arrival_unicast},
         {"arrival_truncated_verdicts", true, test_arrival_truncated_verdicts},
+        {"port_up_low_both_resets", true, test_port_up_low_both_resets},
+        {"port_up_low_core_reset", true, test_port_up_low_core_reset},
+        {"port_up_low_disabled_reset", true, test_port_up_low_disabled_reset},
+        {"port_up_low_register_reset", true, test_port_up_low_register_reset},
     };
     const TestEntry* best = nullptr;
     size_t best_length = 0;
