@@ -127,15 +127,19 @@ void Env::drive_inputs() {
 void Env::sample_outputs() {
     Vmcq_top& t = *top_;
 
-    // Both resets take effect and end two cycles after the pin
-    if (core_reset_ && !rst_history_[1]) reset_end_ = cycle;
-    if (!core_reset_ && rst_history_[1]) admission.on_core_reset(cycle);
-    core_reset_ = rst_history_[1];
-    if (!preset_active_ && preset_history_[1]) admission.on_core_reset(cycle);
-    preset_active_ = preset_history_[1];
-    rst_history_[1] = rst_history_[0];
+    // Resets as the units see them, kResetLatency cycles after the pins
+    const bool core_reset = rst_history_.back();
+    const bool preset_active = preset_history_.back();
+    if (core_reset_ && !core_reset) reset_end_ = cycle;
+    if (!core_reset_ && core_reset) admission.on_core_reset(cycle);
+    core_reset_ = core_reset;
+    if (!preset_active_ && preset_active) admission.on_core_reset(cycle);
+    preset_active_ = preset_active;
+    for (int k = kResetLatency - 1; k > 0; --k) {
+        rst_history_[k] = rst_history_[k - 1];
+        preset_history_[k] = preset_history_[k - 1];
+    }
     rst_history_[0] = !rst_n;
-    preset_history_[1] = preset_history_[0];
     preset_history_[0] = !preset_n;
 
     up_mask_ = 0;
@@ -407,6 +411,7 @@ void Env::settle_counters() {
 
 std::vector<Env::CounterCheck> Env::expected_counters(bool exact_tx) {
     std::vector<CounterCheck> list;
+    const auto unseen = model.tally_unseen();
     for (int p = 0; p < kPorts; ++p) {
         for (int k = 0; k < 8; ++k) {
             std::ostringstream name;
@@ -415,19 +420,25 @@ std::vector<Env::CounterCheck> Env::expected_counters(bool exact_tx) {
         }
         for (int c = 0; c < kNumClasses; ++c) {
             for (int k = 0; k < 8; ++k) {
+                const SwitchModel::UnseenTally& u = unseen[p][c];
                 uint64_t want = model.predicted.per_class[p][c][k];
                 uint64_t slack = 0;
                 if (k == reg::kRxCells) {
-                    slack = model.reset_edge[p][c];
-                    want = model.passed[p][c] - scoreboard.missing[p][c] - slack;
+                    slack = model.reset_edge[p][c] + u.rx_maybe;
+                    want = model.passed[p][c] - scoreboard.missing[p][c] - u.rx_refused - slack;
                 }
                 if (k == reg::kTxCells) {
                     want = scoreboard.delivered[p][c];
                     if (!exact_tx) slack = down[p].cut_cells();
                 }
-                if (k == reg::kCongestionDrops) want = scoreboard.missing[p][c];
-                if (k == reg::kFlushDrops) slack = model.flush_slack[p][c];
-                if (k == reg::kFlushDrops) want += scoreboard.flushed[p][c];
+                if (k == reg::kCongestionDrops) {
+                    want = scoreboard.missing[p][c] + u.refused;
+                    slack = u.maybe_refused;
+                }
+                if (k == reg::kFlushDrops) {
+                    want += scoreboard.flushed[p][c] + u.copies;
+                    slack = model.flush_slack[p][c] + u.maybe_copies;
+                }
                 std::ostringstream name;
                 name << "port " << p << " class " << c << " counter " << k;
                 list.push_back({reg::class_counter(p, c, k), want, slack, name.str()});

@@ -448,7 +448,7 @@ void StressRun::reset_event(bool core) {
         ledger_.loosen(~0ull, true);
         env_.run(static_cast<uint64_t>(env_.rng.range(20, 80)));
         env_.rst_n = true;
-        env_.run(2);
+        env_.run(Env::kResetLatency);
         // An APB access in the first cycle after the reset ends
         env_.apb.idle_chance = 0.0;
         env_.require(env_.read(reg::kPortUpMin) == static_cast<uint32_t>(env_.config.port_up_min),
@@ -477,7 +477,7 @@ void StressRun::reset_event(bool core) {
     env_.run(static_cast<uint64_t>(env_.rng.range(30, 60)));
     env_.require(env_.apb.busy(), "APB transfer completed while preset_n was asserted");
     env_.preset_n = true;
-    env_.run(2);
+    env_.run(Env::kResetLatency);
     env_.model.register_reset();
     env_.scoreboard.reset_counts();
     ledger_.clear_counts();
@@ -609,6 +609,7 @@ void StressRun::check_accounting() {
     std::vector<Range> ranges;
     const auto& sb = env_.scoreboard;
     const auto& model = env_.model;
+    const auto unseen = model.tally_unseen();
     for (int p = 0; p < ports; ++p) {
         for (int k = 0; k < 8; ++k) {
             uint64_t want = model.predicted.per_port[p][k];
@@ -618,24 +619,25 @@ void StressRun::check_accounting() {
         }
         for (int c = 0; c < kNumClasses; ++c) {
             for (int k = 0; k < 8; ++k) {
+                const SwitchModel::UnseenTally& u = unseen[p][c];
                 uint64_t low = model.predicted.per_class[p][c][k];
                 uint64_t high = low;
                 switch (k) {
                     case reg::kRxCells:
-                        high = model.passed[p][c] - sb.missing[p][c];
-                        low = high - std::min(high, model.reset_edge[p][c] + lossy_lost[p][c]);
+                        high = model.passed[p][c] - sb.missing[p][c] - u.rx_refused;
+                        low = high - std::min(high, model.reset_edge[p][c] + lossy_lost[p][c] + u.rx_maybe);
                         break;
                     case reg::kTxCells:
                         low = sb.delivered[p][c];
                         high = low + env_.down[p].cut_cells();
                         break;
                     case reg::kCongestionDrops:
-                        low = sb.missing[p][c];
-                        high = low + lossy_lost[p][c];
+                        low = sb.missing[p][c] + u.refused;
+                        high = low + lossy_lost[p][c] + u.maybe_refused;
                         break;
                     case reg::kFlushDrops:
-                        low += sb.flushed[p][c];
-                        high = low + model.flush_slack[p][c] + ambiguous[p][c];
+                        low += sb.flushed[p][c] + u.copies;
+                        high = low + model.flush_slack[p][c] + ambiguous[p][c] + u.maybe_copies;
                         break;
                     default: break;
                 }
@@ -663,8 +665,10 @@ void StressRun::check_accounting() {
                 const uint64_t sent = seen[base + reg::kTxCells];
                 const uint64_t cut = sent > sb.delivered[p][c] ? sent - sb.delivered[p][c] : 0;
                 total += seen[base + reg::kFlushDrops] + seen[base + reg::kCongestionDrops] + cut;
-                certain += model.predicted.per_class[p][c][reg::kFlushDrops] + sb.flushed[p][c] + sb.missing[p][c];
-                slack += model.flush_slack[p][c];
+                const SwitchModel::UnseenTally& u = unseen[p][c];
+                certain += model.predicted.per_class[p][c][reg::kFlushDrops] + sb.flushed[p][c] + sb.missing[p][c] +
+                           u.refused + u.copies;
+                slack += model.flush_slack[p][c] + u.maybe_refused + u.maybe_copies;
             }
             const uint64_t low = certain + sum_low[c];
             const uint64_t high = certain + sum_high[c] + slack;
