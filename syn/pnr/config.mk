@@ -33,9 +33,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Units bounded by their pins: the ingress port has two beat buses, and the
 # crossbar two planes of beats in and out at every port
 PNR_UTILIZATION_mcq_ingress_port = 30
-# Admission ended with two router DRC violations at 40 %, so it gets the
-# ingress port's room
-PNR_UTILIZATION_mcq_admission = 30
+# Admission ended with two router DRC violations at 40 % and again at 30 %,
+# both M5 spacing between input pins and the clock pin, so its die is larger
+PNR_UTILIZATION_mcq_admission = 25
 # The 4-port crossbar has 8,380 pins, which would fill most of the pin slots
 # of a die sized by utilization, so its die is sized for about 65 % of the
 # slots at one track apart
