@@ -493,9 +493,13 @@ all, counting the time in reset. Beats received while the core is in reset are i
 A cell being sent when the reset takes effect is cut short, and the receiver
 discards it with everything else it holds from the port. After reset each
 enabled port raises ``port_up`` and advertises its credits again, as above.
+With ``rst_n`` first low in cycle ``r``, every ``port_up`` is low from cycle
+``r`` + 4. With ``rst_n`` high again from cycle ``r``, an enabled port whose
+minimum low time is already met raises ``port_up`` in cycle ``r`` + 5.
 
 ``preset_n`` alone returns every register and counter to its reset value.
-Because ``PORT_CTRL.ENABLE`` resets to zero, every ``port_up`` falls, and the
+Because ``PORT_CTRL.ENABLE`` resets to zero, every ``port_up`` falls (with
+``preset_n`` first low in cycle ``r``, it is low from cycle ``r`` + 5), and the
 switch treats each port as disabled: when the reset ends, every port runs the
 disable sequence below, and the cells it discards are counted in
 ``FLUSH_DROPS`` from zero. A cell that the transmit side had picked when
