@@ -189,13 +189,11 @@ The input buffer and request aggregation at 4 ports and the output queue at
 32 ports have not been laid out. The egress scheduler and admission rows are
 from the previous release's RTL, which this release does not change.
 
-The gate-level test (`make gate-sim`) ran the synthesized 4-port top
-(642,182 cells, 83,449 flops) in Icarus Verilog from unknown state and
-passed: every control output was known from the fifth cycle of reset, and
-twelve unicast cells left unchanged and in order. That netlist predates the
-reset register beside each unit, which delays the reset by one cycle, and
-`make gate-sim` has not been run on the current RTL. `make gate-rtl` runs
-the same bench on the RTL.
+The gate-level test (`make gate-sim`) ran the synthesized 4-port top of the
+current RTL (650,360 cells, 84,441 flops) in Icarus Verilog from unknown
+state, with both resets held for 67 cycles, and passed: every control output
+was known from the sixth cycle of reset, and twelve unicast cells left
+unchanged and in order. `make gate-rtl` runs the same bench on the RTL.
 
 ## Known issues
 
