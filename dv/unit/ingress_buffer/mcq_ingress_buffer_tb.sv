@@ -208,7 +208,7 @@ module mcq_ingress_buffer_tb;
   bit                                directed_abort_sop;
   bit                                directed_drop;
   int                                directed_phase;
-  int unsigned                       directed_gap;
+  int unsigned                       directed_slow_gap;
   int unsigned                       drv_slow_gap;
 
   // What was driven in the cycle being checked
@@ -768,9 +768,9 @@ module mcq_ingress_buffer_tb;
     drv_active = 1'b1;
     drv_id = id;
     drv_beat = 1;
-    // The next cell started takes directed_gap idle cycles before each beat
-    drv_slow_gap = directed_gap;
-    directed_gap = 0;
+    // The next cell started takes directed_slow_gap idle cycles before each beat
+    drv_slow_gap = directed_slow_gap;
+    directed_slow_gap = 0;
     drv_gap = drv_slow_gap > 0 ? drv_slow_gap : chance(profile.gap_percent) ? 1 + below(3) : 0;
     drv_abort_after = chance(profile.abort_percent) ? 1 + below(BEATS - 1) : 0;
     drv_abort_with_sop = chance(50);
@@ -3410,7 +3410,7 @@ module mcq_ingress_buffer_tb;
       directed_info.push_back(directed_cell(1'b1, 0,
                                             gone | (round == 0 ? port_mask_t'(1) << other_output
                                                                : '0), 0));
-      directed_gap = 30;
+      directed_slow_gap = 30;
       profile.send = 1;
       while (directed_info.size() > 0) @(posedge clk);
       profile.send = 0;
@@ -3516,7 +3516,7 @@ module mcq_ingress_buffer_tb;
     masked_outputs = '0;
     avoid_outputs = '0;
     outputs_down = '0;
-    directed_gap = 0;
+    directed_slow_gap = 0;
     drv_slow_gap = 0;
     foreach (drops_expected[c]) drops_expected[c] = 0;
     foreach (drops_seen[c]) drops_seen[c] = 0;

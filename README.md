@@ -157,9 +157,9 @@ not change, measured on the previous release.
 
 | Unit | Worst setup slack | Cells | Flops | RAM macros |
 | --- | --- | --- | --- | --- |
-| `mcq_ingress_port` | +1613 ps (RTL unchanged) | 4,565 | 1,168 | 0 |
-| `mcq_admission` | +828 ps (RTL unchanged) | 3,583 | 382 | 0 |
-| `mcq_ingress_buffer` | +233.2 ps (121 pins over the slew limit, 36 over the capacitance limit) | 260,963 | 28,494 | 83 |
+| `mcq_ingress_port` | +1565 ps | 4,693 | 1,168 | 0 |
+| `mcq_admission` | +825 ps | 3,623 | 384 | 0 |
+| `mcq_ingress_buffer` | +260.4 ps (133 pins over the slew limit, 33 over the capacitance limit) | 263,779 | 28,608 | 83 |
 | `mcq_request_agg` | +288.0 ps (rows timed as Liberty models) | 1,702,498 | 91,267 | 0 |
 | `mcq_match_engine` | −1,339.2 ps (missed; at commit c507038, before the change to pending holds) | 1,439,613 | 130,463 | 0 |
 | `mcq_mcast_sched` | +263.2 ps (heads and grants timed as Liberty models; 22 pins over the slew limit and 9 over the capacitance limit) | 826,683 | 54,710 | 0 |
@@ -177,8 +177,8 @@ Registered outputs drive their pins without a port buffer.
 
 | Unit | Ports | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `mcq_ingress_port` | 32 | 7,013 | +15.9 ps | +19.6 ps | +85.3 ps | +9.1 ps | 0 | 0 | pass |
-| `mcq_admission` | 32 | 5,019 | +23.0 ps | +17.8 ps | +92.9 ps | +7.6 ps | 0 | 0 | pass |
+| `mcq_ingress_port` | 32 | 7,005 | +19.5 ps | +10.2 ps | +85.2 ps | +7.7 ps | 0 | 0 | pass |
+| `mcq_admission` | 32 | 4,950 | +18.7 ps | +21.0 ps | +88.2 ps | +8.6 ps | 0 | 0 | pass (at 25 % utilization; 2 DRC violations left at 30 %) |
 | `mcq_egress_sched` | 32 | 10,284 | +22.2 ps | +18.6 ps | +89.9 ps | +7.4 ps | 0 | 0 | pass |
 | `mcq_crossbar` | 4 | | +16.3 ps after global routing | | | | | | not routed: detailed routing ran out of memory at 11.4 GB |
 | `mcq_mcast_sched` | 4 | | +14.7 ps after global routing | +10.7 ps | | | 1,158 left | | stopped in detailed routing at 7.7 GB |
@@ -186,8 +186,10 @@ Registered outputs drive their pins without a port buffer.
 | `mcq_csr` | 4 | | −315.4 ps after global routing | | | | | | fails setup (RTL), stopped for memory |
 
 The input buffer and request aggregation at 4 ports and the output queue at
-32 ports have not been laid out. The egress scheduler and admission rows are
-from the previous release's RTL, which this release does not change.
+32 ports have not been laid out, and neither has the top, so nothing places
+the reset register of each unit beside it or times the wire from the reset
+synchronizer to those registers. The egress scheduler row is from an earlier
+release's RTL, which this release does not change.
 
 The gate-level test (`make gate-sim`) ran the synthesized 4-port top of the
 current RTL (650,360 cells, 84,441 flops) in Icarus Verilog from unknown
