@@ -166,9 +166,9 @@ not change, measured on the previous release.
 | `mcq_crossbar` | +1530 ps (multiplexers timed as a Liberty model; RTL unchanged) | 1,807,672 | 34,826 | 0 |
 | `mcq_output_queue` | +967 ps (RTL unchanged) | 49,127 | 7,238 | 12 |
 | `mcq_egress_sched` | +809 ps (RTL unchanged) | 7,729 | 1,248 | 0 |
-| `mcq_csr` | +754 ps (RTL unchanged) | 164,199 | 29,754 | 18 |
+| `mcq_csr` | +727 ps (45 pins over the slew limit) | 164,493 | 29,817 | 18 |
 
-`make flops-ingress` counts 28,533 flops per input buffer before
+`make flops-ingress` counts 28,647 flops per input buffer before
 optimization, against the architecture's budget of about 8,000.
 
 Layout with the stock OpenROAD flow on ASAP7 at 2.353 ns, unit by unit from
@@ -223,7 +223,7 @@ unchanged and in order. `make gate-rtl` runs the same bench on the RTL.
   outputs, and was not synthesized. In layout at 4 ports the `hold` and
   `hold_firm` outputs, which the boundary constraints take as registered,
   fail setup by 250 ps because they are decoded from the slot state.
-- The input buffer has 28,533 flops per input (`make flops-ingress`), 3.6
+- The input buffer has 28,647 flops per input (`make flops-ingress`), 3.6
   times the architecture's budget; 4,638 of them are the order unit's
   conditional groups. Its synthesis and that of the multicast scheduler leave
   nets over the slew and capacitance limits that reach every head or queue
