@@ -275,7 +275,7 @@ unchanged and in order. `make gate-rtl` runs the same bench on the RTL.
   memory with 1,158 violations left (+14.7 ps after global routing). The
   input buffer and request aggregation at 4 ports and the output queue have
   not been laid out. Hold slack at the fast corner is thin
-  (+7.4 to +9.1 ps) on inputs that may change at the clock edge. The macros
+  (+7.4 to +8.6 ps) on inputs that may change at the clock edge. The macros
   have one Liberty file, so the fast corner times them at the slow corner's
   speed.
 - Register timing (`doc/interface.rst`, Register timing) is checked at the
@@ -299,7 +299,21 @@ unchanged and in order. `make gate-rtl` runs the same bench on the RTL.
   `CLASS_ENABLE` bit while a port that carries the class is up is left
   undefined by the specification and is not detected.
 - The RAM wrappers have no reset, so their checkers hold off for the first
-  three cycles instead of waiting for a reset.
+  four cycles instead of waiting for a reset.
+- Every unit has its own reset register in `mcq_top`, but the reset pin of
+  admission is that register ANDed with the input buffer's re-initialization
+  flop, so one gate sits between a flop and that pin.
+- The specification does not say what becomes of a unicast cell whose output
+  goes down after its first beat and is up again by its last. In
+  `arrival_unicast_flap` the disable sequence waited for the cell, so idle
+  cycles that a sender leaves inside a cell can lengthen step 3 of a disable,
+  which the specification's step lengths do not include.
+- The assertion that the low-time count of `port_up` is never unknown after
+  a long register reset runs only in Verilator, which has no unknown values.
+  The gate-level test from unknown state is what shows it.
+- `dv/known_failing.txt` accepts only a shortfall of named performance
+  figures. A test that fails in any other way fails the target, even when it
+  is a new test for a known fault.
 - CI does not finish within 30 minutes on 8 cores: `.ci/times.py` schedules
   the recorded CPU time of a clean run at about 35.8 minutes. The 32-port
   model takes about 60 CPU minutes to verilate and compile, and the proofs
