@@ -33,6 +33,16 @@ constexpr uint64_t kFlushMargin = 24;
 // each copy of a multicast cell
 constexpr uint64_t kReadsPerFlip = 8 * reg::kIbCells;
 
+// Owed credits that need not be cells in the buffer: the cell arriving at the
+// pins, and the credits of up to two cells (one per plane) whose read-out
+// ended in the last two cycles. Credits come due slower than one a cycle, so
+// we allow for no queue behind them.
+constexpr int64_t kCreditLag = 3;
+
+// A flip waits this long, polling, for an input that holds cells
+constexpr uint64_t kHoldWait = 1024;
+constexpr uint64_t kHoldPoll = 16;
+
 void shuffle(std::vector<int>& list, Rng& rng) {
     for (size_t i = list.size(); i > 1; --i) std::swap(list[i - 1], list[rng.below(static_cast<uint32_t>(i))]);
 }
@@ -176,14 +186,33 @@ public:
             row.push_back(one(base + "u_queue.u_link"));
             rams_.push_back(row);
         }
+        env.on_cycle.push_back([this] { watch(); });
     }
 
-    // Every word of one RAM, always at the bit chosen for that RAM, so the
-    // cells stored there now are read with a corrected error and no word
-    // ever holds two. A word flipped again returns to its written value.
-    void flip_random() {
-        const int p = env_.rng.range(0, env_.ports - 1);
-        const int which = env_.rng.range(0, kDataBanks);
+    // Every word of one RAM of an input that holds cells, always at the bit
+    // chosen for that RAM, so those cells are read with a corrected error and
+    // no word ever holds two. A word flipped again returns to its written
+    // value. The link RAM is chosen only when some queue of the input holds
+    // two cells, so that a next pointer written before the flip is followed.
+    void flip() {
+        std::vector<int> inputs = holding();
+        for (uint64_t waited = 0; inputs.empty() && waited < kHoldWait; waited += kHoldPoll) {
+            env_.run(kHoldPoll);
+            inputs = holding();
+        }
+        int p = 0;
+        if (inputs.empty()) {
+            for (int q = 1; q < env_.ports; ++q)
+                if (owed_total(q) > owed_total(p)) p = q;
+            std::printf("INFO cycle %llu: no input holds a cell the model knows of, bit flip at input %d\n",
+                        static_cast<unsigned long long>(env_.cycle), p);
+        } else {
+            p = inputs[env_.rng.below(static_cast<uint32_t>(inputs.size()))];
+        }
+
+        bool two_in_a_queue = false;
+        for (int c = 0; c < kNumClasses; ++c) two_in_a_queue = two_in_a_queue || held(p, c) > env_.ports + 1;
+        const int which = env_.rng.range(0, two_in_a_queue ? kDataBanks : kDataBanks - 1);
         const RamInstance& ram = *rams_[p][which];
         auto bit = bits_.find(ram.path);
         if (bit == bits_.end()) bit = bits_.emplace(ram.path, env_.rng.range(0, ram.width - 1)).first;
@@ -193,6 +222,9 @@ public:
             ++link_flips[p];
         else
             ++data_flips[p];
+        std::printf("INFO cycle %llu: bit %d flipped in every word of %s, input %d holding %lld or more lossless cells\n",
+                    static_cast<unsigned long long>(env_.cycle), bit->second, ram.path.c_str(), p,
+                    static_cast<long long>(std::max<int64_t>(0, owed_total(p) - kCreditLag)));
     }
 
     void clear_counts() {
@@ -211,6 +243,45 @@ public:
     std::vector<uint64_t> link_flips;
 
 private:
+    void watch() {
+        const uint64_t now = env_.up_mask();
+        const uint64_t rose = ~last_up_ & now;
+        last_up_ = now;
+        for (int p = 0; p < env_.ports; ++p)
+            if ((rose >> p) & 1) rise_[p] = env_.cycle;
+    }
+
+    // Lossless credits the model still owes input p in class c, each a cell
+    // the input holds or the credit of one it has just freed. After a rise of
+    // port_up the advertisement takes a cycle per credit, and credits of cells
+    // freed meanwhile may queue behind it. Cells arrive at most one in four
+    // cycles, so that queue has drained by twice the advertisement's length.
+    int64_t owed(int p, int c) const {
+        if (!env_.config.lossless(c) || !((env_.up_mask() >> p) & 1)) return 0;
+        uint64_t advertised = 0;
+        for (int k = 0; k < kNumClasses; ++k)
+            if (env_.config.lossless(k)) advertised += env_.config.classes[k].ll_credits;
+        if (env_.cycle < rise_[p] + 2 * advertised) return 0;
+        return env_.model.owed[p][c];
+    }
+    int64_t owed_total(int p) const {
+        int64_t n = 0;
+        for (int c = 0; c < kNumClasses; ++c) n += owed(p, c);
+        return n;
+    }
+
+    // Cells of class c that input p surely holds. A class has one queue for
+    // each output and a multicast queue, so more cells than that put two in
+    // one queue.
+    int64_t held(int p, int c) const { return owed(p, c) - kCreditLag; }
+
+    std::vector<int> holding() const {
+        std::vector<int> inputs;
+        for (int p = 0; p < env_.ports; ++p)
+            if (owed_total(p) > kCreditLag) inputs.push_back(p);
+        return inputs;
+    }
+
     const RamInstance* one(const std::string& fragment) {
         const auto found = find_rams({fragment});
         if (found.size() != 1)
@@ -221,6 +292,8 @@ private:
     Env& env_;
     std::vector<std::vector<const RamInstance*>> rams_;
     std::map<std::string, int> bits_;
+    uint64_t last_up_ = 0;
+    std::vector<uint64_t> rise_ = std::vector<uint64_t>(kPorts, 0);
 };
 
 struct Tally {
@@ -511,7 +584,7 @@ void StressRun::event() {
         case 0: disable_event(); break;
         case 1: sched_event(); break;
         case 2:
-            for (uint64_t k = 0; k < plan_.flips_per_event; ++k) flipper_->flip_random();
+            for (uint64_t k = 0; k < plan_.flips_per_event; ++k) flipper_->flip();
             break;
         case 3:
             reset_event(reset_next_core_);
@@ -866,11 +939,11 @@ void test_stress_mcast_flush(Env& env, const TestArgs& args) {
     env.check_credits_restored();
 }
 
-// A multicast cell for outputs `near` and `far` whose beats reach input 2
-// around the cycle in which port_up of `near` falls, at every offset from
-// -8 to +8 cycles. Whatever the design decides for the copy to `near`, the
-// cell adds exactly one to FLUSH_DROPS: a copy for a port that was down when
-// the cell arrived, or a copy lost to the disable.
+// A multicast cell for outputs `near` and `far` whose first beat reaches
+// input 2 up to +span cycles (8 by default) before or after the first cycle
+// in which port_up of `near` is low. Whatever the design decides for the copy
+// to `near`, the cell adds exactly one to FLUSH_DROPS: a copy for a port that
+// was down when the cell arrived, or a copy lost to the disable.
 void test_stress_edge(Env& env, const TestArgs& args) {
     const int input = 2;
     const int near = 3;
@@ -888,21 +961,37 @@ void test_stress_edge(Env& env, const TestArgs& args) {
         for (int p = 0; p < env.ports; ++p) total += env.read_counter(reg::class_counter(p, kClass, reg::kFlushDrops));
         return total;
     };
+    // Cycles from the first of a PORT_CTRL write to the one in which it
+    // completes, from a write that leaves the port enabled
+    const uint64_t probe = env.cycle;
+    env.apb.start(reg::port_base(near) + reg::kPortCtrl, true, 1);
+    if (!env.run_until([&] { return !env.apb.busy(); }, 100)) throw TestFailure("PORT_CTRL write did not complete");
+    const int64_t write_cycles = static_cast<int64_t>(env.cycle - 1 - probe);
+
     const int span = static_cast<int>(args.number("span", 8));
     for (int offset = -span; offset <= span; ++offset) {
         const uint64_t before = flush_total();
-        // The write takes a fixed number of cycles, and port_up falls two after it completes
-        const uint64_t start = env.cycle;
-        env.apb.start(reg::port_base(near) + reg::kPortCtrl, true, 0);
+
+        // port_up falls three cycles after the write completes, and offset 0
+        // puts the first beat of the cell in the first cycle in which it is low
+        const int64_t lead = write_cycles + 3 + offset;
+        const uint64_t write_at = env.cycle + static_cast<uint64_t>(std::max<int64_t>(0, -lead));
+        const uint64_t send_at = static_cast<uint64_t>(static_cast<int64_t>(write_at) + lead);
+        const uint64_t end = std::max(write_at, send_at) + 40;
+        uint64_t completed = 0;
         uint64_t fall = 0;
-        bool sent = false;
-        for (int k = 0; k < 40; ++k) {
-            if (!sent && static_cast<int>(env.cycle - start) >= 8 + offset) {
-                env.make_mcast(input, (1u << near) | (1u << far), kClass);
-                sent = true;
-            }
+        while (env.cycle < end) {
+            if (env.cycle == write_at) env.apb.start(reg::port_base(near) + reg::kPortCtrl, true, 0);
+            if (env.cycle == send_at) env.make_mcast(input, (1u << near) | (1u << far), kClass);
             env.step();
-            if (!fall && !((env.up_mask() >> near) & 1)) fall = env.cycle;
+            if (env.cycle > write_at && !completed && !env.apb.busy()) completed = env.cycle - 1;
+            if (!fall && !((env.up_mask() >> near) & 1)) fall = env.cycle - 1;
+        }
+        if (fall != completed + 3) {
+            std::ostringstream msg;
+            msg << "offset " << offset << ": port_up of " << near << " low from cycle " << fall
+                << ", the disable write completed in cycle " << completed << ", three cycles earlier expected";
+            env.error(msg.str());
         }
         env.config.ports[near].enable = false;
         uint32_t status = 0;
@@ -914,9 +1003,9 @@ void test_stress_edge(Env& env, const TestArgs& args) {
         env.run(200);
         env.settle_counters();
         const uint64_t added = flush_total() - before;
-        std::printf("INFO offset %d: cell sent at cycle %llu, port_up of %d fell at %llu, FLUSH_DROPS grew by %llu\n",
-                    offset, static_cast<unsigned long long>(start + 8 + offset), near,
-                    static_cast<unsigned long long>(fall), static_cast<unsigned long long>(added));
+        std::printf("INFO offset %d: first beat in cycle %llu, port_up of %d low from %llu, FLUSH_DROPS grew by %llu\n",
+                    offset, static_cast<unsigned long long>(send_at), near, static_cast<unsigned long long>(fall),
+                    static_cast<unsigned long long>(added));
         if (added != 1) {
             std::ostringstream msg;
             msg << "offset " << offset << ": a multicast cell whose copy for output " << near
