@@ -311,6 +311,13 @@ unchanged and in order. `make gate-rtl` runs the same bench on the RTL.
 - The assertion that the low-time count of `port_up` is never unknown after
   a long register reset runs only in Verilator, which has no unknown values.
   The gate-level test from unknown state is what shows it.
+- The stress tests with bit flips (`stress_*_8p` with `+ecc=1`) aim each
+  flip at an input that the model says holds cells, judged from the
+  lossless credits it still owes, which is not proof that a cell is stored
+  there. The link RAM is chosen only when two cells must share a queue, and
+  in the runs of `make test` it never is, so these tests no longer correct
+  link pointers (the directed ECC tests still do). The waits change the
+  event mix, and `stress_all_8p` draws no core reset.
 - `dv/known_failing.txt` accepts only a shortfall of named performance
   figures. A test that fails in any other way fails the target, even when it
   is a new test for a known fault.
