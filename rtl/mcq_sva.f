@@ -2,8 +2,7 @@ rtl/common/mcq_reset_arm_chk.sv
 rtl/common/mcq_fifo_chk.sv
 rtl/common/mcq_ram_1p_chk.sv
 rtl/common/mcq_ram_1r1w_chk.sv
-rtl/common/mcq_reset_leaf_chk.sv
-rtl/common/mcq_reset_sync_chk.sv
+rtl/common/mcq_reset_stage_chk.sv
 rtl/common/mcq_rr_pick_chk.sv
 rtl/ingress/mcq_admission_chk.sv
 rtl/ingress/mcq_ingress_buffer_chk.sv

@@ -1,4 +1,6 @@
-bind mcq_reset_sync mcq_reset_sync_chk u_reset_sync_chk (
+bind mcq_reset_sync mcq_reset_stage_chk #(
+    .STAGES(mcq_pkg::RESET_SYNC_STAGES)
+) u_reset_sync_chk (
     .clk      (clk),
     .rst_in_n (rst_in_n),
     .rst_out_n(rst_out_n)

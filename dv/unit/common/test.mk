@@ -44,8 +44,7 @@ common_reset_sync_FILES := \
 	dv/unit/common/mcq_unit_random_pkg.sv \
 	rtl/common/mcq_reset_sync.sv \
 	rtl/common/mcq_reset_leaf.sv \
-	rtl/common/mcq_reset_sync_chk.sv \
-	rtl/common/mcq_reset_leaf_chk.sv \
+	rtl/common/mcq_reset_stage_chk.sv \
 	rtl/common/mcq_reset_sync_bind.sv \
 	rtl/common/mcq_reset_leaf_bind.sv \
 	dv/unit/common/mcq_reset_sync_tb.sv

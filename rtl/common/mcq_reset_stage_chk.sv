@@ -1,7 +1,7 @@
-// Assertions for mcq_reset_leaf
-module mcq_reset_leaf_chk
-  import mcq_pkg::*;
-(
+// Assertions for a reset register chain (synchronizer or unit reset register)
+module mcq_reset_stage_chk #(
+    parameter int unsigned STAGES = 1
+) (
     input logic clk,
     input logic rst_in_n,
     input logic rst_out_n
@@ -20,9 +20,9 @@ module mcq_reset_leaf_chk
   end
 
   output_follows_input :
-  assert property (@(posedge clk) (32'(cycles_seen) >= RESET_DIST_STAGES) |-> (rst_out_n == $past(
-      rst_in_n, RESET_DIST_STAGES
+  assert property (@(posedge clk) (32'(cycles_seen) >= STAGES) |-> (rst_out_n == $past(
+      rst_in_n, STAGES
   )))
-  else $error("mcq_reset_leaf: output differs from input %0d cycles earlier", RESET_DIST_STAGES);
+  else $error("%m: output differs from input %0d cycles earlier", STAGES);
 
 endmodule
