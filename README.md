@@ -183,7 +183,7 @@ Registered outputs drive their pins without a port buffer.
 | `mcq_crossbar` | 4 | | +16.3 ps after global routing | | | | | | not routed: detailed routing ran out of memory at 11.4 GB |
 | `mcq_mcast_sched` | 4 | | +14.7 ps after global routing | +10.7 ps | | | 1,158 left | | stopped in detailed routing at 7.7 GB |
 | `mcq_match_engine` | 4 | | −250.0 ps after global routing | | | | | | fails setup on `hold` (RTL) |
-| `mcq_csr` | 4 | | −315.4 ps after global routing | | | | | | fails setup (RTL), stopped for memory |
+| `mcq_csr` | 4 | | −304.5 ps after global routing | | | | | | fails setup on `pready` and `pslverr` (RTL); detailed routing stopped at 9.0 GB |
 
 The input buffer and request aggregation at 4 ports and the output queue at
 32 ports have not been laid out, and neither has the top, so nothing places
@@ -268,8 +268,10 @@ unchanged and in order. `make gate-rtl` runs the same bench on the RTL.
   because the engine bench writes no coverage data.
 - Layout (`make pnr`): the ingress port, admission and the egress
   scheduler pass at 32 ports. At 4 ports the match engine fails setup on its
-  `hold` outputs (above), the register block by 315.4 ps on `pready` and
-  `pslverr`, which AND the reset input into a registered output, the
+  `hold` outputs (above), the register block by 304.5 ps after global
+  routing on `pready` and `pslverr`, which AND the reset input into a
+  registered output (its detailed routing was stopped at 9.0 GB, to leave
+  the memory to a CI run), the
   crossbar's detailed routing ran out of memory after a clean global route
   (+16.3 ps, three attempts), and the multicast scheduler's was stopped for
   memory with 1,158 violations left (+14.7 ps after global routing). The
