@@ -20,7 +20,7 @@ list_files = $(shell sed -e 's://.*$$::' $(1) 2>/dev/null)
 .PHONY: all
 all: lint test elab
 
-# File lists
+# File lists: every file listed and present, every design module instantiated
 .PHONY: filelist-check
 filelist-check:
 	@status=0; \
@@ -40,6 +40,13 @@ filelist-check:
 	  esac; \
 	  sed -e 's://.*$$::' $$list 2>/dev/null | grep -qxF $$file || \
 	    { echo "FAIL filelist: $$file is not in $$list"; status=1; }; \
+	done; \
+	for file in $$(sed -e 's://.*$$::' $(RTL_F)); do \
+	  module=$$(sed -n -E 's/^[[:space:]]*module[[:space:]]+(\w+).*/\1/p' $$file | head -1); \
+	  [ -n "$$module" ] && [ "$$module" != $(TOP) ] || continue; \
+	  grep -rlE "^[[:space:]]*$$module[[:space:]]*(#|\w+[[:space:]]*\()" rtl --include='*.sv' | \
+	    grep -vE "_(chk|bind)\.sv$$" | grep -qvxF $$file || \
+	    { echo "FAIL filelist: $$module in $(RTL_F) is instantiated by no design module"; status=1; }; \
 	done; \
 	last_chk=$$(grep -n '_chk\.sv' $(SVA_F) 2>/dev/null | tail -1 | cut -d: -f1 || true); \
 	first_bind=$$(grep -n '_bind\.sv' $(SVA_F) 2>/dev/null | head -1 | cut -d: -f1 || true); \
