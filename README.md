@@ -99,7 +99,7 @@ missing Debian package and runs three steps, each with one job slot per core:
 
 | Target | What it runs | In CI |
 | --- | --- | --- |
-| `lint` | Verilator `-Wall` and slang at 32 and 4 ports and on the ASAP7 macro path; waivers with their reasons in `rtl/lint/verilator_waivers.vlt` | yes |
+| `lint` | a file-list check (every file listed once, every design module instantiated), then Verilator `-Wall` and slang at 32 and 4 ports and on the ASAP7 macro path; waivers with their reasons in `rtl/lint/verilator_waivers.vlt` | yes |
 | `test` | every unit bench (`dv/unit/*/test.mk`) and the top-level tests declared with `mcq_top_test` (`dv/top/test.mk`), fixed seeds, assertions on; at 32 ports the specification's corner cases at full size, one random mix and the mixed-flow throughput runs | yes |
 | `elab` | Yosys at 16 and 4 ports, failing on a latch, a loop, or an undriven or multiply driven net (`elab-p32` for the full size) | yes |
 | `formal` | SymbiYosys proofs at four ports, each with a time limit (`formal/README.rst`) | yes |
