@@ -55,10 +55,17 @@ void quiet_links(Env& env) {
     env.run(40);
 }
 
-void traffic_on(Env& env, double mcast) {
+// With a hot output, half of every input's cells go to port 0, which then
+// holds a backlog that keeps unicast issues going well past the 40 quiet
+// cycles before a reset
+void traffic_on(Env& env, double mcast, bool hot_output = false) {
     TrafficSpec spec;
     spec.load = 0.5;
     for (int p = 0; p < env.ports; ++p) spec.ports.push_back(p);
+    if (hot_output) {
+        spec.dest_weight.assign(env.ports, 1.0);
+        spec.dest_weight[0] = env.ports - 1;
+    }
     spec.class_weight = {1, 1, 1, 1, 0, 0, 0, 0};
     spec.mcast_fraction = mcast;
     spec.fanout_min = 2;
@@ -164,7 +171,7 @@ void test_resets(Env& env, const TestArgs& args) {
                 static_cast<unsigned long long>(env.scoreboard.loose_delivered));
 
     // Register reset in mid-traffic
-    traffic_on(env, mcast);
+    traffic_on(env, mcast, true);
     env.run(cycles);
     env.traffic.reset();
     quiet_links(env);
