@@ -143,11 +143,11 @@ row names another commit.
 | Other outputs while all inputs send to one output held at zero credits, 8 ports | keep their throughput | at worst 99.90 % of their offered load, no lossless drop | `test` (`lossless_hotspot_stall8`) |
 | DWRR shares, quanta 1:2:3:4 | configured shares | 0.100, 0.200, 0.300, 0.400 | `test` (`classes`) |
 | Pacing at 25, 100, 200 Gb/s | configured rate | 24.99, 100.02, 199.99 Gb/s | `test` (`pacing`) |
-| Line coverage of the shipped RTL | at least 90 % | 725 of 725 points (100 %) over the 175 test runs that write coverage data; continuous assignments are not measured | `coverage` |
-| Branch coverage of the shipped RTL | at least 90 % | 1,024 of 1,030 points (99.4 %) over the same runs | `coverage` |
-| Cover properties (the test plan's points and the checkers' own) | every point hit | all 65 hit (`dv/coverage/README.rst` lists the test plan's points and the case each stands for) | `coverage` |
-| Deliberate test bugs | killed, or waived with an equivalence proof | 45 killed, 2 waived with eqy proofs, 5 surviving and listed in `dv/mutants/known_surviving.txt` (missed, known issues); m044 survived the rehearsal and is killed by a checker assertion added after it (see known issues) | `mutants` |
-| Time of `.ci/run`, 8 cores | at most 30 minutes | 73 minutes of wall time on a clean clone of this release, on a machine that also ran layout, synthesis and performance runs; from the CPU time it recorded, `.ci/times.py` schedules it at about 35.8 minutes on 8 quiet cores (lint, elab and test 24.1, coverage 0.1, formal and mutants 11.7) (missed) | `.ci/run` |
+| Line coverage of the shipped RTL | at least 90 % | 724 of 724 points (100 %) over the 193 test runs that write coverage data; continuous assignments are not measured | `coverage` |
+| Branch coverage of the shipped RTL | at least 90 % | 1,030 of 1,036 points (99.4 %) over the same runs | `coverage` |
+| Cover properties (the test plan's points and the checkers' own) | every point hit | all 69 hit (`dv/coverage/README.rst` lists the test plan's points and the case each stands for) | `coverage` |
+| Deliberate test bugs | killed, or waived with an equivalence proof | 46 killed, 2 waived with eqy proofs, 5 surviving and listed in `dv/mutants/known_surviving.txt` (missed, known issues) | `mutants` |
+| Time of `.ci/run`, 8 cores | at most 30 minutes | 29.8 minutes (1,785 s) of wall time on a clean clone of this release with an empty HOME, on an otherwise idle machine; from the CPU time it recorded, `.ci/times.py` schedules it at about 28.0 minutes on 8 quiet cores (lint, elab and test 18.8, coverage 0.0, formal and mutants 9.2) | `.ci/run` |
 
 Unit synthesis at 32 ports, ASAP7 RVT slow corner, 2.353 ns, before layout,
 with 20 % of the period as input and output delay (`make synth-<unit>`;
@@ -247,13 +247,6 @@ unchanged and in order. `make gate-rtl` runs the same bench on the RTL.
   reclaim are tied off in the order harness. With the real multicast
   scheduler, matching validity and maximality hold for the first matching
   after reset only.
-- Deliberate test bug m044 (the update of a multicast level's shared
-  pointer inverted) survived `mcast_sched_random_p4` in the CI rehearsal,
-  because the grants now read per-group copies of the pointers and the
-  scheduler bench does not check their rotation order. The checker now
-  asserts that every copy equals the pointer (`pointer_copy_agrees`), which
-  kills it in a run of that row alone; a whole CI run has not been made
-  since.
 - Surviving deliberate test bugs, listed in
   `dv/mutants/known_surviving.txt`: m063, m065, m071 and m072 are equivalent
   by reasoning (m065 also by eqy; the others cannot be read by eqy through
@@ -323,12 +316,10 @@ unchanged and in order. `make gate-rtl` runs the same bench on the RTL.
 - `dv/known_failing.txt` accepts only a shortfall of named performance
   figures. A test that fails in any other way fails the target, even when it
   is a new test for a known fault.
-- CI does not finish within 30 minutes on 8 cores: `.ci/times.py` schedules
-  the recorded CPU time of a clean run at about 35.8 minutes. The 32-port
-  model takes about 60 CPU minutes to verilate and compile, and the proofs
-  now take about 50 CPU minutes, of which `order_flight_bmc` alone takes
-  5.6 minutes. In the rehearsal `make elab` at 16 ports was killed for lack
-  of memory while the machine also ran layout and synthesis; run alone on
-  the same commit it passes.
+- CI finishes within 30 minutes on 8 cores only with little to spare (29.8
+  minutes on an idle machine). The 32-port model takes about 60 CPU minutes
+  to verilate and compile, and the proofs about 45 CPU minutes. On a machine
+  that also runs layout, `make elab` at 16 ports and the layout together can
+  exhaust the memory.
 - `make elab` reads the design at 16 and 4 ports; `make elab-p32` is not in
   CI. Stopping `dv/mutants/run.py` leaves the makes of its copies running.
