@@ -318,7 +318,7 @@ unchanged and in order. `make gate-rtl` runs the same bench on the RTL.
   is a new test for a known fault.
 - CI finishes within 30 minutes on 8 cores only with little to spare (29.8
   minutes on an idle machine). The 32-port model takes about 60 CPU minutes
-  to verilate and compile, and the proofs about 45 CPU minutes. On a machine
+  to verilate and compile, and the proofs about 36 CPU minutes. On a machine
   that also runs layout, `make elab` at 16 ports and the layout together can
   exhaust the memory.
 - `make elab` reads the design at 16 and 4 ports; `make elab-p32` is not in
