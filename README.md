@@ -130,19 +130,19 @@ row names another commit.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
-| Zero-load latency, last beat in to first beat out | at most 80 cycles | 39 to 40 cycles (mean 39.39) over all 64 pairs of the 8-port build | `test` (`latency8`) |
+| Zero-load latency, last beat in to first beat out | at most 80 cycles | 39 to 40 cycles (mean 39.41) over all 64 pairs of the 8-port build | `test` (`latency8`) |
 | Mean total queue, 32 ports, N = 32, λ = 0.5, 0.8, 0.9, 50,000 slots, round-robin (at commit 3a10ef5, before the change to pending holds) | at most 80, 320, 720 and 5 × OQ | 6.57, 41.26, 111.28 cells (1.00, 1.02, 1.02 × OQ) | `perf` (`perf_queue_n32_l050`, `_l080`, `_l090`) |
 | Mean total queue, 8-port build, N = 4, λ = 0.5, 0.8, 0.9, 50,000 slots, round-robin (at commit 3a10ef5) | at most 10, 40, 90 and 5 × OQ | 0.71, 4.16, 10.72 cells (1.12, 1.08, 1.05 × OQ) | `perf` (`perf_queue_p8_n4_l050`, `_l080`, `_l090`) |
 | Mean total queue, 32 ports, N = 4 (first ports, and ports 3, 11, 18, 30), λ = 0.5, 0.8, 0.9, 50,000 slots, round-robin (at commit 3a10ef5) | at most 10, 40, 90 and 5 × OQ | first: 0.70, 4.00, 10.31 cells (1.11, 1.09, 1.05 × OQ); scattered: 0.70, 3.96, 10.48 (1.11, 1.08, 1.05 × OQ) | `perf` (`perf_queue_n4_l0*`, `perf_queue_n4_l0*_scatter`) |
 | The same, first four ports, queue-proportional starter, λ = 0.5, 0.8 (at commit 3a10ef5) | at most 10, 40 and 5 × OQ | 0.71, 4.22 cells (1.11, 1.09 × OQ) | `perf` (`perf_queue_n4_l050_qps`, `_l080_qps`) |
 | Zero-load latency of all 1,024 pairs, 32 ports (at commit 3a10ef5) | at most 80 cycles | 39 to 40 cycles, mean 39.49 | `perf` (`latency_all_pairs`) |
-| One input alternating unicast and multicast cells to one output, 8-port build, round-robin and queue-proportional starters | at least 99.5 % of a 0.95 load delivered, and a saturated rate of at least 99.5 % of the line rate | round-robin: 100 % of a 0.95 load delivered within 100 slots of the window's end, 0.9999 of the line rate saturated (one pair per 8 cycles); queue-proportional: 100 % and 0.9988 | `test` (`review_mcast_alternate`, `review_mixed_qps`) |
+| One input alternating unicast and multicast cells to one output, 8-port build, round-robin and queue-proportional starters | at least 99.5 % of a 0.95 load delivered, and a saturated rate of at least 99.5 % of the line rate | round-robin: 100 % of a 0.95 load delivered within 100 slots of the window's end, 0.9988 of the line rate saturated; queue-proportional: 100 % and 0.9988 | `test` (`review_mcast_alternate`, `review_mixed_qps`) |
 | One input repeating U, M {5}, U (sequence) or M {5}, M {5, 6}, M {5}, U (head advance) to output 5, 8-port build, every port at 200 Gb/s (`RATE_INC` 15059, one cell per 4.352 cycles), one lossless class, round-robin starter | at least 99.5 % of a 0.95 load offered over 2,500 slots delivered within 100 slots after the window, and a saturated rate of at least 99.5 % of the line rate | sequence: 88.7 % delivered, 0.816 of the line rate saturated; head advance: 86.8 % and 0.791 (missed) | `test` (`review_mixed_sequence`, `review_mixed_head_advance`) |
-| Throughput, 32 ports, λ = 0.95, 2,000 slots, diagonal with 25 % and 50 % multicast, hot spot with 25 % | at least 99.5 % | 100 % of the offered copies after the drain in all three; by the window end 99.1 % and 98.9 % for the 25 % mixes, and 92.0 % for the 50 % diagonal, which fails the window-end check (missed) | `test` (`perf_tput_*_mc*_short`) |
+| Throughput, 32 ports, λ = 0.95, 2,000 slots, diagonal with 25 % and 50 % multicast, hot spot with 25 % | at least 99.5 % | 100 % of the offered copies after the drain in all three; by the window end 99.1 % and 98.9 % for the 25 % mixes, and 92.2 % for the 50 % diagonal, which fails the window-end check (missed) | `test` (`perf_tput_*_mc*_short`) |
 | Multicast share at one saturated output, `MCAST_WEIGHT` 0, 1, 3 | 0, 1/2, 3/4 | 0.0000, 0.5000, 0.7500 | `test` (`mcast_weight`) |
-| Other outputs while all inputs send to one output held at zero credits, 8 ports | keep their throughput | at worst 99.90 % of their offered load, no lossless drop | `test` (`lossless_hotspot_stall8`) |
+| Other outputs while all inputs send to one output held at zero credits, 8 ports | keep their throughput | at worst 99.72 % of their offered load, no lossless drop | `test` (`lossless_hotspot_stall8`) |
 | DWRR shares, quanta 1:2:3:4 | configured shares | 0.100, 0.200, 0.300, 0.400 | `test` (`classes`) |
-| Pacing at 25, 100, 200 Gb/s | configured rate | 24.99, 100.02, 199.99 Gb/s | `test` (`pacing`) |
+| Pacing at 25, 100, 200 Gb/s | configured rate | 24.99, 100.02, 200.01 Gb/s | `test` (`pacing`) |
 | Line coverage of the shipped RTL | at least 90 % | 724 of 724 points (100 %) over the 193 test runs that write coverage data; continuous assignments are not measured | `coverage` |
 | Branch coverage of the shipped RTL | at least 90 % | 1,030 of 1,036 points (99.4 %) over the same runs | `coverage` |
 | Cover properties (the test plan's points and the checkers' own) | every point hit | all 69 hit (`dv/coverage/README.rst` lists the test plan's points and the case each stands for) | `coverage` |
@@ -214,7 +214,7 @@ unchanged and in order. `make gate-rtl` runs the same bench on the RTL.
   snapshot count kept as "two or more" holds the flow at 16 cycles per three
   cells
   (`doc/design_review.rst`, after row 36); counting up to three was not
-  tried. On 32 ports the diagonal pattern with 50 % multicast cells delivers every copy after the drain but only 92.0 % of a 0.95 load by the end of a 2,000-slot window (`perf_tput_diagonal_mc50_short`), and the same mix on 8 ports (`perf_tput_diagonal_mc50_p8`) delivers 93.0 % after the drain and 92.7 % by the window end.
+  tried. On 32 ports the diagonal pattern with 50 % multicast cells delivers every copy after the drain but only 92.2 % of a 0.95 load by the end of a 2,000-slot window (`perf_tput_diagonal_mc50_short`), and the same mix on 8 ports (`perf_tput_diagonal_mc50_p8`) delivers 93.0 % after the drain and 92.7 % by the window end.
 - The match engine misses 2.353 ns at 32 ports by 1,339.2 ps in unit
   synthesis (at commit c507038). Every failing path runs through the
   late-fill unicast step in the issue build cycle; `syn/README.rst` names
