@@ -33,6 +33,10 @@ constexpr uint32_t kPortCtrl = 0x00;
 constexpr uint32_t kRateInc = 0x04;
 constexpr uint32_t kClassMap = 0x08;
 constexpr uint32_t kPortStatus = 0x0C;
+// PORT_STATUS fields
+constexpr uint32_t kPortStatusUp = 0x1;
+constexpr uint32_t kPortStatusEnabled = 0x2;
+constexpr uint32_t kPortStatusDisabled = 0x4;
 
 // Counters of port and class
 enum ClassCounter {

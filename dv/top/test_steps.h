@@ -8,9 +8,16 @@
 #include <vector>
 
 #include "env.h"
+#include "regmap.h"
 
 namespace mcq {
 namespace steps {
+
+// A cycle that never came
+constexpr uint64_t kNever = ~0ull;
+
+// A register write takes effect in the units within four cycles of its completion
+constexpr uint64_t kWriteEffect = 4;
 
 inline uint64_t port_bit(int p) { return 1ull << p; }
 
@@ -25,6 +32,19 @@ inline std::vector<int> ports_except(const Env& env, uint64_t excluded) {
     for (int p = 0; p < env.ports; ++p)
         if (!((excluded >> p) & 1)) list.push_back(p);
     return list;
+}
+
+inline void disable_port(Env& env, int port) {
+    env.config.ports[port].enable = false;
+    env.write(reg::port_base(port) + reg::kPortCtrl, 0);
+}
+
+// Reads PORT_STATUS until it shows DISABLED alone, for at most `limit` cycles
+inline bool wait_disabled(Env& env, int port, uint64_t limit) {
+    const uint64_t end = env.cycle + limit;
+    while (env.cycle < end)
+        if (env.read(reg::port_base(port) + reg::kPortStatus) == reg::kPortStatusDisabled) return true;
+    return false;
 }
 
 inline void set_links(Env& env, double gap_between, double gap_inside, int max_delay) {

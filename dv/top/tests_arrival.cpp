@@ -17,10 +17,6 @@ namespace {
 
 using namespace steps;
 
-constexpr uint64_t kNever = ~0ull;
-constexpr uint32_t kStatusDisabled = 0x4;
-constexpr uint64_t kWriteEffect = 4;
-
 // Register timing of a lossless cell with no reserve left, from its first beat
 constexpr uint64_t kProtocolCauseRead = 7;
 constexpr uint64_t kProtocolCauseIrq = 9;
@@ -146,16 +142,10 @@ private:
 
 uint32_t bit(int port) { return 1u << port; }
 
-void disable_port(Env& env, int port) {
-    env.config.ports[port].enable = false;
-    env.write(reg::port_base(port) + reg::kPortCtrl, 0);
-}
-
-uint64_t wait_disabled(Env& env, int port, uint64_t limit) {
-    const uint64_t end = env.cycle + limit;
-    while (env.cycle < end)
-        if (env.read(reg::port_base(port) + reg::kPortStatus) == kStatusDisabled) return env.cycle;
-    throw TestFailure("port " + std::to_string(port) + " did not report DISABLED");
+// Cycle in which a read of PORT_STATUS showing DISABLED completed
+uint64_t disabled_cycle(Env& env, int port, uint64_t limit) {
+    if (!wait_disabled(env, port, limit)) throw TestFailure("port " + std::to_string(port) + " did not report DISABLED");
+    return env.cycle;
 }
 
 void enable_port(Env& env, int port) {
@@ -221,7 +211,7 @@ void test_arrival_mcast_flap(Env& env, const TestArgs& args) {
     script.send(input, long_cell(args));
     script.wait_first(100);
     disable_port(env, lost);
-    const uint64_t disabled = wait_disabled(env, lost, 4000);
+    const uint64_t disabled = disabled_cycle(env, lost, 4000);
     enable_port(env, lost);
     const uint64_t rose = env.cycle;
     script.wait_done(1000);
@@ -278,7 +268,7 @@ void test_arrival_mcast_held(Env& env, const TestArgs& args) {
         script.wait_done(100);
         env.run(20);
         disable_port(env, lost);
-        disabled = wait_disabled(env, lost, 4000);
+        disabled = disabled_cycle(env, lost, 4000);
         const auto flushed = predict_flush(env, bit(lost), 0, disabled);
         std::printf("INFO %zu copies discarded by the disable\n", flushed.size());
         env.require(flushed.size() == 1, "the held cell should lose exactly its copy for output 1");
@@ -289,7 +279,7 @@ void test_arrival_mcast_held(Env& env, const TestArgs& args) {
         script.wait_first(100);
         env.run(1);
         disable_port(env, lost);
-        disabled = wait_disabled(env, lost, 4000);
+        disabled = disabled_cycle(env, lost, 4000);
         script.wait_done(1000);
         if (!watch.low_within(script.last(), script.last()))
             throw TestFailure("testbench: port_up of port 1 was not low at the last beat");
@@ -338,8 +328,8 @@ void test_arrival_mcast_all_down(Env& env, const TestArgs& args) {
     script.wait_first(100);
     disable_port(env, first_out);
     disable_port(env, second_out);
-    wait_disabled(env, first_out, 4000);
-    wait_disabled(env, second_out, 4000);
+    disabled_cycle(env, first_out, 4000);
+    disabled_cycle(env, second_out, 4000);
     enable_port(env, first_out);
     enable_port(env, second_out);
     script.wait_done(1000);
@@ -383,7 +373,7 @@ void test_arrival_unicast(Env& env, const TestArgs& args) {
     script.wait_first(100);
     env.run(1);
     disable_port(env, lost);
-    const uint64_t disabled = wait_disabled(env, lost, 4000);
+    const uint64_t disabled = disabled_cycle(env, lost, 4000);
     const bool open_case = flap && !script.done();
     if (open_case) {
         enable_port(env, lost);

@@ -15,15 +15,6 @@ namespace {
 
 using namespace steps;
 
-constexpr uint64_t kNever = ~0ull;
-
-// PORT_STATUS: PORT_UP, ENABLED, DISABLED
-constexpr uint32_t kStatusUp = 0x3;
-constexpr uint32_t kStatusDisabled = 0x4;
-
-// A register write takes effect in the units within four cycles of its completion
-constexpr uint64_t kWriteEffect = 4;
-
 // The specification gives no latency from the egress decision to tx_sop, so
 // a class that has become inactive may still start cells for this long after
 // the write has taken effect
@@ -50,18 +41,6 @@ uint64_t quiet_write(Env& env, uint32_t addr, uint32_t value, const std::functio
     env.run(kWriteEffect);
     for (auto& u : env.up) u.paused = false;
     return done;
-}
-
-void disable_port(Env& env, int port) {
-    env.config.ports[port].enable = false;
-    env.write(reg::port_base(port) + reg::kPortCtrl, 0);
-}
-
-bool wait_disabled(Env& env, int port, uint64_t limit) {
-    const uint64_t end = env.cycle + limit;
-    while (env.cycle < end)
-        if (env.read(reg::port_base(port) + reg::kPortStatus) == kStatusDisabled) return true;
-    return false;
 }
 
 }  // namespace
@@ -590,7 +569,7 @@ void test_mcast_flap_held(Env& env, const TestArgs&) {
 
     // Enabled again before the held cells reach the head: new cells reach port 5 behind new multicast cells
     env.enable_ports({flap});
-    env.require(env.read(reg::port_base(flap) + reg::kPortStatus) == kStatusUp, "PORT_STATUS after the enable");
+    env.require(env.read(reg::port_base(flap) + reg::kPortStatus) == (reg::kPortStatusUp | reg::kPortStatusEnabled), "PORT_STATUS after the enable");
     const uint64_t late_mcast = env.make_mcast(input, pair, lossless);
     const uint64_t late_cell = env.make_cell(input, flap, lossless);
     env.make_cell(second, flap, lossless);

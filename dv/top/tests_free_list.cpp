@@ -18,7 +18,6 @@ constexpr uint32_t kIrqEccCorrected = 1u << 4;
 constexpr uint32_t kLogPointer = 0x0040 + 8 * 2;
 constexpr uint32_t kLogPointerBad = 0x0040 + 8 * 3;
 constexpr uint32_t kBeatFreeList = 0;
-constexpr uint32_t kStatusDisabled = 0x4;
 
 // Reserves of 127 cells in each of eight classes take the whole buffer less its spare
 constexpr int kReservePerClass = (reg::kIbCells - reg::kIbSpare) / kNumClasses;
@@ -175,7 +174,7 @@ public:
     void cycle_port() {
         env_.config.ports[input_].enable = false;
         env_.write(reg::port_base(input_) + reg::kPortCtrl, 0);
-        if (!env_.run_until([&] { return env_.read(reg::port_base(input_) + reg::kPortStatus) == kStatusDisabled; },
+        if (!env_.run_until([&] { return env_.read(reg::port_base(input_) + reg::kPortStatus) == reg::kPortStatusDisabled; },
                             20000))
             throw TestFailure("the input did not report disabled");
         env_.enable_ports({input_});

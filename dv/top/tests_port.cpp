@@ -37,10 +37,6 @@ void configure_disable(Env& env) {
 
 uint32_t read_port_status(Env& env, int p) { return env.read(reg::port_base(p) + reg::kPortStatus); }
 
-// PORT_STATUS: PORT_UP, ENABLED, DISABLED
-constexpr uint32_t kStatusUp = 0x3;
-constexpr uint32_t kStatusDisabled = 0x4;
-
 struct DisablePlan {
     uint64_t disabled = 0;
     int voq_lossless_at_port = kReserve;  // at each disabled input, all of its reserve
@@ -113,10 +109,10 @@ void disable_under_traffic(Env& env, const DisablePlan& plan) {
     for (int p : gone) {
         const uint64_t start = env.cycle;
         uint32_t status = 0;
-        while ((status = read_port_status(env, p)) != kStatusDisabled && env.cycle < start + plan.flush_wait) env.run(20);
+        while ((status = read_port_status(env, p)) != reg::kPortStatusDisabled && env.cycle < start + plan.flush_wait) env.run(20);
         std::printf("INFO port %d reports disabled %llu cycles after the write\n", p,
                     static_cast<unsigned long long>(env.cycle - disable_cycle));
-        if (status != kStatusDisabled) {
+        if (status != reg::kPortStatusDisabled) {
             std::ostringstream msg;
             msg << "PORT_STATUS of disabled port " << p << " reads 0x" << std::hex << status << " after "
                 << std::dec << plan.flush_wait << " cycles";
@@ -133,7 +129,7 @@ void disable_under_traffic(Env& env, const DisablePlan& plan) {
     for (int p : gone) env.down[p].withhold = false;
     env.enable_ports(gone);
     for (int p : gone)
-        env.require(read_port_status(env, p) == kStatusUp, "PORT_STATUS of port " + std::to_string(p) + " after the enable");
+        env.require(read_port_status(env, p) == (reg::kPortStatusUp | reg::kPortStatusEnabled), "PORT_STATUS of port " + std::to_string(p) + " after the enable");
     set_oq_limit(env, kVoqLossless, 256);
     set_oq_limit(env, kVoqLossy, 256);
     env.admission.hold(-1, ~0ull, kVoqLossy, held_from, env.cycle);
@@ -229,7 +225,7 @@ void test_port_disable_after_reset(Env& env, const TestArgs& args) {
         throw TestFailure("the other ports did not come up after rst_n");
     env.run(400);
     env.require(!((env.up_mask() >> port) & 1), "port disabled in the first cycle after rst_n came up");
-    env.require(read_port_status(env, port) == kStatusDisabled, "PORT_STATUS of the port disabled after rst_n");
+    env.require(read_port_status(env, port) == reg::kPortStatusDisabled, "PORT_STATUS of the port disabled after rst_n");
 
     // Traffic elsewhere, then the port back
     background(env, others, 0.5, {1, 1, 0, 0, 1, 0, 0, 0});
@@ -271,7 +267,7 @@ void test_port_disable_after_reset(Env& env, const TestArgs& args) {
     std::printf("INFO port %d up again at cycle %llu\n", port, static_cast<unsigned long long>(env.cycle));
     env.config.ports[port].enable = false;
     env.write(reg::port_base(port) + reg::kPortCtrl, 0);
-    if (!env.run_until([&] { return read_port_status(env, port) == kStatusDisabled; }, 4000))
+    if (!env.run_until([&] { return read_port_status(env, port) == reg::kPortStatusDisabled; }, 4000))
         env.error("PORT_STATUS.DISABLED not set after the disable");
     env.config = saved;
     for (auto& p : env.config.ports) p.enable = false;
@@ -307,7 +303,7 @@ void test_port_disable_after_reset(Env& env, const TestArgs& args) {
     env.apb.idle_chance = 0.3;
     env.require(!slverr, "PORT_CTRL write in the first cycle after preset_n ended with pslverr");
     for (int p = 0; p < env.ports; ++p)
-        if (!env.run_until([&] { return read_port_status(env, p) == kStatusDisabled; }, 4000))
+        if (!env.run_until([&] { return read_port_status(env, p) == reg::kPortStatusDisabled; }, 4000))
             env.error("PORT_STATUS of port " + std::to_string(p) + " not DISABLED after preset_n and a disable write");
     env.require(env.up_mask() == 0, "a port came up after preset_n and a disable write");
     env.config = saved;

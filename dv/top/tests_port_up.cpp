@@ -16,9 +16,6 @@ namespace {
 
 using namespace steps;
 
-constexpr uint64_t kNever = ~0ull;
-constexpr uint32_t kStatusDisabled = 0x4;
-
 // With cycle 0 the completion of a PORT_CTRL write, a disable lowers port_up
 // in cycle 3 and an enable raises it in cycle 3 at the earliest
 constexpr uint64_t kPortCtrlEffect = 3;
@@ -117,7 +114,7 @@ bool read_disabled(Env& env, int port, uint64_t deadline) {
         const uint64_t start = env.cycle;
         uint32_t status = 0;
         const uint64_t done = transfer_at(env, start, reg::port_base(port) + reg::kPortStatus, false, 0, &status);
-        if (status == kStatusDisabled) return true;
+        if (status == reg::kPortStatusDisabled) return true;
         length = done - start + 1;
     }
     return false;

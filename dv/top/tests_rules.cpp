@@ -18,11 +18,6 @@ namespace {
 
 using namespace steps;
 
-// A register write takes effect in the units within four cycles of its completion
-constexpr uint64_t kWriteEffect = 4;
-
-constexpr uint32_t kStatusDisabled = 0x4;
-
 // Register timing: first read start and irq rise after the first beat of an
 // overrunning cell, and after an ignored downstream credit
 constexpr uint64_t kProtocolCauseRead = 7;
@@ -115,13 +110,6 @@ void write_sched_ctrl(Env& env) {
     const SwitchConfig& config = env.config;
     env.write(reg::kSchedCtrl, (config.starter_qps ? 1u : 0u) | (static_cast<uint32_t>(config.iter_budget) << 4) |
                                    (static_cast<uint32_t>(config.mcast_weight) << 8));
-}
-
-bool wait_disabled(Env& env, int port, uint64_t limit) {
-    const uint64_t end = env.cycle + limit;
-    while (env.cycle < end)
-        if (env.read(reg::port_base(port) + reg::kPortStatus) == kStatusDisabled) return true;
-    return false;
 }
 
 // Cycle in which port_up of the port is first seen in the given state, or zero
@@ -948,6 +936,5 @@ void test_ecc_log_clear_same_cycle(Env& env, const TestArgs& args) {
     env.apb.idle_chance = 0.3;
     finish(env);
 }
-
 
 }  // namespace mcq

@@ -17,13 +17,11 @@ namespace {
 
 using namespace steps;
 
-constexpr uint32_t kStatusDisabled = 0x4;
 constexpr uint32_t kIrqEccUncorrectable = 1u << 3;
 constexpr uint32_t kIrqEccCorrected = 1u << 4;
 constexpr uint32_t kIrqAll = 0x1F;
 constexpr int kLogs = 6;
 constexpr int kDataBanks = 4;
-constexpr uint64_t kNever = ~0ull;
 
 // A cell for an output whose last beat came this soon after the port_up of
 // the output fell is stored before the flush starts (drain of 29 cycles)
@@ -404,10 +402,10 @@ void StressRun::wait_disabled(int p) {
     const uint64_t limit = env_.cycle + 3 * static_cast<uint64_t>(reg::kIbCells) + 2000;
     while (env_.cycle < limit) {
         status = env_.read(reg::port_base(p) + reg::kPortStatus);
-        if (status & kStatusDisabled) break;
+        if (status & reg::kPortStatusDisabled) break;
         env_.run(16);
     }
-    if (status != kStatusDisabled) {
+    if (status != reg::kPortStatusDisabled) {
         std::ostringstream msg;
         msg << "port " << p << ": PORT_STATUS reads 0x" << std::hex << status
             << " after the disable sequence had time to end, 0x4 expected";
@@ -908,11 +906,11 @@ void test_stress_mcast_flush(Env& env, const TestArgs& args) {
     uint32_t status = 0;
     for (int p : gone) {
         status = 0;
-        for (int k = 0; k < 200 && !(status & kStatusDisabled); ++k) {
+        for (int k = 0; k < 200 && !(status & reg::kPortStatusDisabled); ++k) {
             env.run(16);
             status = env.read(reg::port_base(p) + reg::kPortStatus);
         }
-        env.require(status == kStatusDisabled, "PORT_STATUS did not read DISABLED after the disable");
+        env.require(status == reg::kPortStatusDisabled, "PORT_STATUS did not read DISABLED after the disable");
     }
     env.settle_counters();
     uint64_t total = 0;
@@ -995,11 +993,11 @@ void test_stress_edge(Env& env, const TestArgs& args) {
         }
         env.config.ports[near].enable = false;
         uint32_t status = 0;
-        for (int k = 0; k < 100 && status != kStatusDisabled; ++k) {
+        for (int k = 0; k < 100 && status != reg::kPortStatusDisabled; ++k) {
             env.run(8);
             status = env.read(reg::port_base(near) + reg::kPortStatus);
         }
-        env.require(status == kStatusDisabled, "PORT_STATUS did not read DISABLED");
+        env.require(status == reg::kPortStatusDisabled, "PORT_STATUS did not read DISABLED");
         env.run(200);
         env.settle_counters();
         const uint64_t added = flush_total() - before;
