@@ -712,7 +712,7 @@ Where requests meet on one resource, the outcome is:
 * Cells of different inputs for one output, and cells of different classes,
   have no defined order between them. The matching and the transmit scheduler
   decide it.
-* A credit returned in the same cycle as a cell is sent in its class is
+* A credit returned in the same cycle as a cell of its class is picked is
   counted, so the count moves by zero.
 
 The scheduler starts a matching every two cycles and each takes 14 cycles
