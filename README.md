@@ -147,7 +147,7 @@ row names another commit.
 | Branch coverage of the shipped RTL | at least 90 % | 1,030 of 1,036 points (99.4 %) over the same runs | `coverage` |
 | Cover properties (the test plan's points and the checkers' own) | every point hit | all 69 hit (`dv/coverage/README.rst` lists the test plan's points and the case each stands for) | `coverage` |
 | Deliberate test bugs | killed, or waived with an equivalence proof | 46 killed, 2 waived with eqy proofs, 5 surviving and listed in `dv/mutants/known_surviving.txt` (missed, known issues) | `mutants` |
-| Time of `.ci/run`, 8 cores | at most 30 minutes | 29.8 minutes (1,785 s) of wall time on a clean clone of this release with an empty HOME, on an otherwise idle machine; from the CPU time it recorded, `.ci/times.py` schedules it at about 28.0 minutes on 8 quiet cores (lint, elab and test 18.8, coverage 0.0, formal and mutants 9.2) | `.ci/run` |
+| Time of `.ci/run`, 8 cores | at most 30 minutes | missed: 31.2 minutes (1,874 s) in CI's own run of a tree with the same RTL and testbench behaviour; 29.8 minutes (1,785 s) of wall time on a clean clone with an empty HOME on an otherwise idle machine, where from the CPU time it recorded `.ci/times.py` schedules it at about 28.0 minutes on 8 quiet cores (lint, elab and test 18.8, coverage 0.0, formal and mutants 9.2) | `.ci/run` |
 
 Unit synthesis at 32 ports, ASAP7 RVT slow corner, 2.353 ns, before layout,
 with 20 % of the period as input and output delay (`make synth-<unit>`;
@@ -316,10 +316,11 @@ unchanged and in order. `make gate-rtl` runs the same bench on the RTL.
 - `dv/known_failing.txt` accepts only a shortfall of named performance
   figures. A test that fails in any other way fails the target, even when it
   is a new test for a known fault.
-- CI finishes within 30 minutes on 8 cores only with little to spare (29.8
-  minutes on an idle machine). The 32-port model takes about 60 CPU minutes
-  to verilate and compile, and the proofs about 36 CPU minutes. On a machine
-  that also runs layout, `make elab` at 16 ports and the layout together can
-  exhaust the memory.
+- CI misses its aim of 30 minutes on 8 cores: CI's own run took 31.2
+  minutes (1,874 s), and a rehearsal of a tree with the same RTL and
+  testbench behaviour on an idle machine 29.8 minutes. The 32-port model
+  takes about 60 CPU minutes to verilate and compile, and the proofs about
+  36 CPU minutes. On a machine that also runs layout, `make elab` at 16
+  ports and the layout together can exhaust the memory.
 - `make elab` reads the design at 16 and 4 ports; `make elab-p32` is not in
   CI. Stopping `dv/mutants/run.py` leaves the makes of its copies running.
