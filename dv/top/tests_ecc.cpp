@@ -821,8 +821,7 @@ void quarantine_owner_tag(Env& env, int input) {
     env.run_until([&] { return env.up[input].idle(); }, 4000);
     env.run(200);
 
-    env.config.ports[input].enable = false;
-    env.write(reg::port_base(input) + reg::kPortCtrl, 0);
+    disable_port(env, input);
     const uint64_t start = env.cycle;
     while (env.read(reg::port_base(input) + reg::kPortStatus) != 0x4 && env.cycle < start + 8000) env.run(20);
     env.require(env.read(reg::port_base(input) + reg::kPortStatus) == 0x4, where + ": the input did not report disabled");
@@ -906,8 +905,7 @@ void test_mixed_quarantine_after_disable(Env& env, const TestArgs& args) {
     env.run_until([&] { return env.up[input].idle(); }, 8000);
     env.run(200);
 
-    env.config.ports[j].enable = false;
-    env.write(reg::port_base(j) + reg::kPortCtrl, 0);
+    disable_port(env, j);
     const uint64_t start = env.cycle;
     while (env.read(reg::port_base(j) + reg::kPortStatus) != 0x4 && env.cycle < start + 8000) env.run(20);
     env.require(env.read(reg::port_base(j) + reg::kPortStatus) == 0x4, where + ": port j did not report disabled");

@@ -172,8 +172,7 @@ public:
     }
 
     void cycle_port() {
-        env_.config.ports[input_].enable = false;
-        env_.write(reg::port_base(input_) + reg::kPortCtrl, 0);
+        disable_port(env_, input_);
         if (!env_.run_until([&] { return env_.read(reg::port_base(input_) + reg::kPortStatus) == reg::kPortStatusDisabled; },
                             20000))
             throw TestFailure("the input did not report disabled");

@@ -299,8 +299,7 @@ void test_port_up_link_delay(Env& env, const TestArgs& args) {
         if (port_sends && env.rng.chance(chance)) env.make_cell(port, env.rng.range(0, env.ports - 1), 2);
     });
     env.run(2000);
-    env.config.ports[port].enable = false;
-    env.write(reg::port_base(port) + reg::kPortCtrl, 0);
+    disable_port(env, port);
     const uint64_t fall = env.cycle;
     env.run(static_cast<uint64_t>(config.port_up_min));
     env.enable_ports({port});

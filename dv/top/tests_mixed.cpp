@@ -452,8 +452,7 @@ void test_review_mixed_disable(Env& env, const TestArgs& args) {
 
     // Every cell for j is still in input 0's queues, so the flush is known
     // exactly. M2's copy for j is counted when M2 reaches the head.
-    env.config.ports[j].enable = false;
-    env.write(reg::port_base(j) + reg::kPortCtrl, 0);
+    disable_port(env, j);
     const uint64_t start = env.cycle;
     while (env.read(reg::port_base(j) + reg::kPortStatus) != 0x4 && env.cycle < start + 8000) env.run(20);
     env.require(env.read(reg::port_base(j) + reg::kPortStatus) == 0x4, where + ": port j did not report disabled");
@@ -524,8 +523,7 @@ size_t count_pending(Env& env, const std::function<bool(const Expected&)>& match
 
 // Clears PORT_CTRL.ENABLE and returns the cycle in which the write completed
 uint64_t write_disable(Env& env, int port) {
-    env.config.ports[port].enable = false;
-    env.write(reg::port_base(port) + reg::kPortCtrl, 0);
+    disable_port(env, port);
     return env.cycle - 1;
 }
 

@@ -99,8 +99,7 @@ void disable_under_traffic(Env& env, const DisablePlan& plan) {
     std::printf("INFO disabling ports 0x%llx at cycle %llu\n", static_cast<unsigned long long>(plan.disabled),
                 static_cast<unsigned long long>(disable_cycle));
     for (int p : gone) {
-        env.config.ports[p].enable = false;
-        env.write(reg::port_base(p) + reg::kPortCtrl, 0);
+        disable_port(env, p);
     }
     if (!env.run_until([&] { return (env.up_mask() & plan.disabled) == 0; }, 8))
         env.error("port_up still high 8 cycles after the disable write");
@@ -265,8 +264,7 @@ void test_port_disable_after_reset(Env& env, const TestArgs& args) {
     // Configure again, and the port carries traffic with the others. The port
     // advertised credits for the reset classes, so it goes down first.
     std::printf("INFO port %d up again at cycle %llu\n", port, static_cast<unsigned long long>(env.cycle));
-    env.config.ports[port].enable = false;
-    env.write(reg::port_base(port) + reg::kPortCtrl, 0);
+    disable_port(env, port);
     if (!env.run_until([&] { return read_port_status(env, port) == reg::kPortStatusDisabled; }, 4000))
         env.error("PORT_STATUS.DISABLED not set after the disable");
     env.config = saved;

@@ -407,8 +407,7 @@ void test_port_up_min_runtime(Env& env, const TestArgs&) {
         env.config.port_up_min = static_cast<int>(c.before);
         env.write(reg::kPortUpMin, c.before);
         env.run(kWriteEffect + 2);
-        env.config.ports[port].enable = false;
-        env.write(reg::port_base(port) + reg::kPortCtrl, 0);
+        disable_port(env, port);
         const uint64_t fall = wait_port_up(env, port, false, 20);
         if (!fall) throw TestFailure(std::string(c.name) + ": port_up did not fall after the disable");
         if (!wait_disabled(env, port, 5000)) throw TestFailure(std::string(c.name) + ": PORT_STATUS never read DISABLED");
@@ -499,8 +498,7 @@ void test_tx_credits_runtime(Env& env, const TestArgs&) {
         down.withhold = true;
     };
     auto restart = [&](int tx_credits) {
-        env.config.ports[output].enable = false;
-        env.write(reg::port_base(output) + reg::kPortCtrl, 0);
+        disable_port(env, output);
         if (!wait_disabled(env, output, 5000)) throw TestFailure("PORT_STATUS of the output never read DISABLED");
         down.tx_credits[cls] = tx_credits;
         env.enable_ports({output});
@@ -555,8 +553,7 @@ void test_tx_credits_runtime(Env& env, const TestArgs&) {
     int loaded = 6;
     for (const auto& [value, complete_before_rise] : std::vector<std::pair<int, uint64_t>>{{3, 1}, {5, 0}}) {
         const bool taken = complete_before_rise > 0;
-        env.config.ports[output].enable = false;
-        env.write(reg::port_base(output) + reg::kPortCtrl, 0);
+        disable_port(env, output);
         const uint64_t fall = wait_port_up(env, output, false, 20);
         if (!fall) throw TestFailure("port_up of the output did not fall after the disable");
         if (!wait_disabled(env, output, 5000)) throw TestFailure("PORT_STATUS of the output never read DISABLED");

@@ -457,8 +457,7 @@ void StressRun::disable_event() {
     }
     for (int p : chosen) {
         std::printf("INFO disable of port %d (kind %d) at cycle %llu\n", p, kind, static_cast<unsigned long long>(env_.cycle));
-        env_.config.ports[p].enable = false;
-        env_.write(reg::port_base(p) + reg::kPortCtrl, 0);
+        disable_port(env_, p);
     }
     ++tally_.disables;
     if (count > 1) ++tally_.several;
@@ -900,8 +899,7 @@ void test_stress_mcast_flush(Env& env, const TestArgs& args) {
             if (((fanout >> p) & 1) && p != input) gone.push_back(p);
     gone.push_back(input);
     for (int p : gone) {
-        env.config.ports[p].enable = false;
-        env.write(reg::port_base(p) + reg::kPortCtrl, 0);
+        disable_port(env, p);
     }
     uint32_t status = 0;
     for (int p : gone) {
