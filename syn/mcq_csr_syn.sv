@@ -5,6 +5,7 @@ module mcq_csr_syn
     input logic clk,
     input logic core_rst_n,
     input logic csr_rst_n,
+    input logic csr_next_rst_n,
 
     input  logic [APB_ADDR_W-1:0] paddr,
     input  logic                  psel,
@@ -61,23 +62,24 @@ module mcq_csr_syn
   assign flush_request = flush[0].request;
 
   mcq_csr u_csr (
-      .clk       (clk),
-      .core_rst_n(core_rst_n),
-      .csr_rst_n (csr_rst_n),
-      .paddr     (paddr),
-      .psel      (psel),
-      .penable   (penable),
-      .pwrite    (pwrite),
-      .pwdata    (pwdata),
-      .pstrb     (pstrb),
-      .pprot     (pprot),
-      .prdata    (prdata),
-      .pready    (pready),
-      .pslverr   (pslverr),
-      .irq       (irq),
-      .cfg       (cfg.csr),
-      .events    (events),
-      .flush     (flush)
+      .clk           (clk),
+      .core_rst_n    (core_rst_n),
+      .csr_rst_n     (csr_rst_n),
+      .csr_next_rst_n(csr_next_rst_n),
+      .paddr         (paddr),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (pprot),
+      .prdata        (prdata),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .irq           (irq),
+      .cfg           (cfg.csr),
+      .events        (events),
+      .flush         (flush)
   );
 
 endmodule

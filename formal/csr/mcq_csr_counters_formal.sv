@@ -67,9 +67,12 @@ module mcq_csr_counters_formal
   logic                  pready;
   logic                  pslverr;
 
+  // The reset is in the first cycle only, so the reset register's input is
+  // high throughout
   mcq_csr_apb u_apb (
       .clk       (clk),
       .rst_n     (rst_n),
+      .next_rst_n(1'b1),
       .paddr     (paddr),
       .psel      (psel),
       .penable   (penable),

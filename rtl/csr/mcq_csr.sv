@@ -5,13 +5,15 @@
 // registered once here and feed both the counters and the interrupt causes.
 // Everything in this unit is reset by csr_rst_n only. core_rst_n takes
 // port_up down and ends a disable sequence, because the core reset empties the
-// queues itself.
+// queues itself. csr_next_rst_n is the input of the register that drives
+// csr_rst_n, and it only lets pready and pslverr clear a cycle early.
 module mcq_csr
   import mcq_pkg::*;
 (
     input logic clk,
     input logic core_rst_n,
     input logic csr_rst_n,
+    input logic csr_next_rst_n,
 
     // APB4 slave
     input  logic [APB_ADDR_W-1:0] paddr,
@@ -85,6 +87,7 @@ module mcq_csr
   mcq_csr_apb u_apb (
       .clk       (clk),
       .rst_n     (csr_rst_n),
+      .next_rst_n(csr_next_rst_n),
       .paddr     (paddr),
       .psel      (psel),
       .penable   (penable),

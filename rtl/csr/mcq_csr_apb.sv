@@ -5,12 +5,15 @@
 // a one-cycle request. Their response is registered here, so pready, pslverr
 // and prdata come straight from flops. Writes are committed on the clock edge
 // that completes the transfer, so a write takes effect exactly when software
-// sees it done.
+// sees it done. pready and pslverr stay low for the whole register reset,
+// because their flops also clear on next_rst_n, the input of the reset
+// register, a cycle before rst_n falls.
 module mcq_csr_apb
   import mcq_pkg::*;
 (
     input logic clk,
     input logic rst_n,
+    input logic next_rst_n,
 
     // APB4 slave
     input  logic [APB_ADDR_W-1:0] paddr,
@@ -61,13 +64,9 @@ module mcq_csr_apb
     if (!rst_n) begin
       state     <= APB_IDLE;
       req_valid <= 1'b0;
-      ready_q   <= 1'b0;
-      error_q   <= 1'b0;
       rdata_q   <= '0;
     end else begin
       req_valid <= 1'b0;
-      ready_q   <= 1'b0;
-      error_q   <= 1'b0;
       rdata_q   <= '0;
       case (state)
         APB_IDLE: begin
@@ -79,8 +78,6 @@ module mcq_csr_apb
         APB_BUSY: begin
           if (rsp_valid) begin
             state   <= APB_DONE;
-            ready_q <= 1'b1;
-            error_q <= rsp_error;
             rdata_q <= (rsp_error || req_write) ? '0 : rsp_rdata;
           end
         end
@@ -91,6 +88,19 @@ module mcq_csr_apb
           state <= APB_IDLE;
         end
       endcase
+    end
+  end
+
+  // Completion. A flop set on the last edge before the register reset would
+  // show pready in its first cycle, so these two clear on the coming reset
+  // as well as on the reset itself.
+  always_ff @(posedge clk) begin
+    if (!rst_n || !next_rst_n) begin
+      ready_q <= 1'b0;
+      error_q <= 1'b0;
+    end else begin
+      ready_q <= (state == APB_BUSY) && rsp_valid;
+      error_q <= (state == APB_BUSY) && rsp_valid && rsp_error;
     end
   end
 
@@ -106,9 +116,8 @@ module mcq_csr_apb
 
   assign req_commit = (state == APB_DONE);
 
-  // Completion is held off for the whole register reset
-  assign pready = ready_q && rst_n;
-  assign pslverr = error_q && rst_n;
+  assign pready = ready_q;
+  assign pslverr = error_q;
   assign prdata = rdata_q;
 
 endmodule

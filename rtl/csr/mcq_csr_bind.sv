@@ -3,6 +3,7 @@ bind mcq_csr mcq_csr_chk u_csr_chk (
     .clk                (clk),
     .core_rst_n         (core_rst_n),
     .csr_rst_n          (csr_rst_n),
+    .csr_next_rst_n     (csr_next_rst_n),
     .paddr              (paddr),
     .psel               (psel),
     .penable            (penable),

@@ -5,6 +5,7 @@ module mcq_csr_chk
     input logic clk,
     input logic core_rst_n,
     input logic csr_rst_n,
+    input logic csr_next_rst_n,
 
     input logic [APB_ADDR_W-1:0] paddr,
     input logic                  psel,
@@ -74,6 +75,12 @@ module mcq_csr_chk
   no_completion_in_reset :
   assert property (@(posedge clk) disable iff (!csr_reset_seen) !csr_rst_n |-> !pready)
   else $error("mcq_csr: transfer completed during register reset");
+
+  // pready and pslverr clear on csr_next_rst_n, which is only right if it is
+  // the input of the register that drives csr_rst_n
+  next_reset_leads :
+  assert property (@(posedge clk) disable iff (!csr_reset_seen) csr_rst_n == $past(csr_next_rst_n))
+  else $error("mcq_csr: csr_rst_n is not csr_next_rst_n of the cycle before");
 
   // Master side, which the slave relies on
   enable_only_when_selected :

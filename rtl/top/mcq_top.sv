@@ -52,6 +52,7 @@ module mcq_top
   logic   crossbar_rst_n;
   logic   csr_core_rst_n;
   logic   csr_rst_n;
+  logic   csr_next_rst_n;
   phase_t phase;
 
   // Reset synchronizers
@@ -110,6 +111,14 @@ module mcq_top
       .rst_in_n (csr_sync_rst_n),
       .rst_out_n(csr_rst_n)
   );
+
+  // The register block also takes the input of its reset register, which is
+  // the synchronizer output while the reset registers are one stage deep
+  if (RESET_DIST_STAGES != 1) begin : g_csr_next_reset
+    $error("csr_next_rst_n is taken before a one-stage reset register");
+  end
+
+  assign csr_next_rst_n = csr_sync_rst_n;
 
   mcq_slot_timer u_slot_timer (
       .clk  (clk),
@@ -300,23 +309,24 @@ module mcq_top
 
   // Registers
   mcq_csr u_csr (
-      .clk       (clk),
-      .core_rst_n(csr_core_rst_n),
-      .csr_rst_n (csr_rst_n),
-      .paddr     (paddr),
-      .psel      (psel),
-      .penable   (penable),
-      .pwrite    (pwrite),
-      .pwdata    (pwdata),
-      .pstrb     (pstrb),
-      .pprot     (pprot),
-      .prdata    (prdata),
-      .pready    (pready),
-      .pslverr   (pslverr),
-      .irq       (irq),
-      .cfg       (cfg.csr),
-      .events    (events),
-      .flush     (flush)
+      .clk           (clk),
+      .core_rst_n    (csr_core_rst_n),
+      .csr_rst_n     (csr_rst_n),
+      .csr_next_rst_n(csr_next_rst_n),
+      .paddr         (paddr),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (pprot),
+      .prdata        (prdata),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .irq           (irq),
+      .cfg           (cfg.csr),
+      .events        (events),
+      .flush         (flush)
   );
 
 endmodule
