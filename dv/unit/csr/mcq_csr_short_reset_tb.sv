@@ -23,7 +23,8 @@ module mcq_csr_short_reset_tb;
 
   logic                               clk;
   logic                               core_rst_n;
-  logic                               csr_rst_n;
+  logic                               csr_next_rst_n;
+  logic                               csr_rst_n = 1'b0;
   logic              [APB_ADDR_W-1:0] paddr;
   logic                               psel;
   logic                               penable;
@@ -61,23 +62,24 @@ module mcq_csr_short_reset_tb;
   end
 
   mcq_csr dut (
-      .clk       (clk),
-      .core_rst_n(core_rst_n),
-      .csr_rst_n (csr_rst_n),
-      .paddr     (paddr),
-      .psel      (psel),
-      .penable   (penable),
-      .pwrite    (pwrite),
-      .pwdata    (pwdata),
-      .pstrb     (pstrb),
-      .pprot     (pprot),
-      .prdata    (prdata),
-      .pready    (pready),
-      .pslverr   (pslverr),
-      .irq       (irq),
-      .cfg       (cfg.csr),
-      .events    (events),
-      .flush     (flush)
+      .clk           (clk),
+      .core_rst_n    (core_rst_n),
+      .csr_rst_n     (csr_rst_n),
+      .csr_next_rst_n(csr_next_rst_n),
+      .paddr         (paddr),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (pprot),
+      .prdata        (prdata),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .irq           (irq),
+      .cfg           (cfg.csr),
+      .events        (events),
+      .flush         (flush)
   );
 
   string           run_name;
@@ -203,6 +205,12 @@ module mcq_csr_short_reset_tb;
     repeat (count) step();
   endtask
 
+  // The bench drives csr_next_rst_n, the input of the reset register, and
+  // csr_rst_n follows it a cycle later, as in the switch top
+  always @(posedge clk) begin
+    csr_rst_n <= csr_next_rst_n;
+  end
+
   // One APB read, setup then access until pready
   task automatic apb_read(input logic [APB_ADDR_W-1:0] address, output logic [APB_DATA_W-1:0] data,
                           output logic error);
@@ -271,25 +279,26 @@ module mcq_csr_short_reset_tb;
     if (!$value$plusargs("name=%s", run_name)) run_name = "csr_short_reset";
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = run_name;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 12;
-    rng           = seed_from_name(seed_name);
-    cycle         = 0;
-    errors        = 0;
-    checked_reads = 0;
-    nonzero_reads = 0;
-    events_on     = 1'b0;
-    psel          = 1'b0;
-    penable       = 1'b0;
-    pwrite        = 1'b0;
-    paddr         = '0;
-    pwdata        = '0;
-    pstrb         = '0;
-    pprot         = '0;
-    core_rst_n    = 1'b0;
-    csr_rst_n     = 1'b0;
+    rng            = seed_from_name(seed_name);
+    cycle          = 0;
+    errors         = 0;
+    checked_reads  = 0;
+    nonzero_reads  = 0;
+    events_on      = 1'b0;
+    psel           = 1'b0;
+    penable        = 1'b0;
+    pwrite         = 1'b0;
+    paddr          = '0;
+    pwdata         = '0;
+    pstrb          = '0;
+    pprot          = '0;
+    core_rst_n     = 1'b0;
+    csr_next_rst_n = 1'b0;
     clear_model();
-    wait_cycles(POWER_UP_RESET_CYCLES);
+    wait_cycles(POWER_UP_RESET_CYCLES - 1);
+    csr_next_rst_n = 1'b1;
+    step();
     core_rst_n = 1'b1;
-    csr_rst_n  = 1'b1;
     wait_cycles(4);
 
     for (int unsigned round = 0; round < rounds; round++) begin
@@ -298,10 +307,11 @@ module mcq_csr_short_reset_tb;
       events_on = 1'b1;
       wait_cycles(WORDS + pick(4 * WORDS));
       events_on = 1'b0;
-      wait_cycles(QUIET_CYCLES);
-      csr_rst_n = 1'b0;
+      wait_cycles(QUIET_CYCLES - 1);
+      csr_next_rst_n = 1'b0;
       step();
-      csr_rst_n = 1'b1;
+      csr_next_rst_n = 1'b1;
+      step();
       wait_cycles(QUIET_CYCLES);
 
       // Some rounds read right after the reset, the others after new traffic

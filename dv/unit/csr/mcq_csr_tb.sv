@@ -16,8 +16,8 @@ module mcq_csr_tb;
   localparam int unsigned QUIET_CYCLES = 2 * WORDS + 16;
 
   // A register reset of PRESET_LOW cycles or more counts as PRESET_LOW low
-  // cycles of port_up up to cycle 5 after preset_n rises at the pins. The bench
-  // drives csr_rst_n, which trails the pin by PIN_RESET_LATENCY cycles.
+  // cycles of port_up up to cycle 5 after preset_n rises at the pins.
+  // csr_rst_n trails the pin by PIN_RESET_LATENCY cycles.
   localparam int unsigned PRESET_LOW = 64;
   localparam int unsigned PIN_RESET_LATENCY = 3;
   localparam int unsigned PRESET_LOW_LAST = 5 - PIN_RESET_LATENCY;
@@ -30,7 +30,8 @@ module mcq_csr_tb;
 
   logic                               clk;
   logic                               core_rst_n;
-  logic                               csr_rst_n;
+  logic                               csr_next_rst_n;
+  logic                               csr_rst_n = 1'b0;
   logic              [APB_ADDR_W-1:0] paddr;
   logic                               psel;
   logic                               penable;
@@ -74,23 +75,24 @@ module mcq_csr_tb;
   end
 
   mcq_csr dut (
-      .clk       (clk),
-      .core_rst_n(core_rst_n),
-      .csr_rst_n (csr_rst_n),
-      .paddr     (paddr),
-      .psel      (psel),
-      .penable   (penable),
-      .pwrite    (pwrite),
-      .pwdata    (pwdata),
-      .pstrb     (pstrb),
-      .pprot     (pprot),
-      .prdata    (prdata),
-      .pready    (pready),
-      .pslverr   (pslverr),
-      .irq       (irq),
-      .cfg       (cfg.csr),
-      .events    (events),
-      .flush     (flush)
+      .clk           (clk),
+      .core_rst_n    (core_rst_n),
+      .csr_rst_n     (csr_rst_n),
+      .csr_next_rst_n(csr_next_rst_n),
+      .paddr         (paddr),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (pprot),
+      .prdata        (prdata),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .irq           (irq),
+      .cfg           (cfg.csr),
+      .events        (events),
+      .flush         (flush)
   );
 
   // Bench state
@@ -225,6 +227,24 @@ module mcq_csr_tb;
   task automatic step();
     @(posedge clk);
     #1;
+  endtask
+
+  // The bench drives csr_next_rst_n, the input of the reset register, and
+  // csr_rst_n follows it a cycle later, as in the switch top
+  always @(posedge clk) begin
+    csr_rst_n <= csr_next_rst_n;
+  end
+
+  // Register reset of length cycles from the next cycle on, with the core
+  // reset over the same cycles if asked. Returns in the first cycle after it.
+  task automatic register_reset(int unsigned length, bit with_core = 1'b0);
+    csr_next_rst_n = 1'b0;
+    step();
+    if (with_core) core_rst_n = 1'b0;
+    repeat (length - 1) step();
+    csr_next_rst_n = 1'b1;
+    step();
+    if (with_core) core_rst_n = 1'b1;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -938,11 +958,7 @@ module mcq_csr_tb;
   endfunction
 
   task automatic reset_all();
-    csr_rst_n  = 1'b0;
-    core_rst_n = 1'b0;
-    repeat (PRESET_LOW) step();
-    csr_rst_n  = 1'b1;
-    core_rst_n = 1'b1;
+    register_reset(PRESET_LOW, 1'b1);
     step();
   endtask
 
@@ -1223,17 +1239,22 @@ module mcq_csr_tb;
       endcase
       delay  = pick(6);
       length = 1 + pick(20);
+      // The transfer starts a cycle late, because the reset is driven a cycle
+      // ahead of csr_rst_n
       fork
         begin
+          step();
           if (pick(2) == 0) write_reg(addr, 32'(next_random(rng_main)));
           else read_reg(addr, rdata);
         end
         begin
           repeat (delay) step();
+          csr_next_rst_n = 1'b0;
+          step();
           if (psel) seen_pending_reset++;
-          csr_rst_n = 1'b0;
-          repeat (length) step();
-          csr_rst_n = 1'b1;
+          repeat (length - 1) step();
+          csr_next_rst_n = 1'b1;
+          step();
         end
       join
       repeat (pick(4)) step();
@@ -1241,25 +1262,15 @@ module mcq_csr_tb;
 
     // Access in the first cycle after register reset
     repeat (20) begin
-      csr_rst_n = 1'b0;
-      repeat (1 + pick(10)) step();
-      fork
-        begin
-          csr_rst_n = 1'b1;
-        end
-        begin
-          gap_percent_zero = 100;
-          if (pick(2) == 0) read_counter(random_counter_addr());
-          else write_reg(list[pick(list.size())], 32'(next_random(rng_main)));
-          gap_percent_zero = 60;
-        end
-      join
+      register_reset(1 + pick(10));
+      gap_percent_zero = 100;
+      if (pick(2) == 0) read_counter(random_counter_addr());
+      else write_reg(list[pick(list.size())], 32'(next_random(rng_main)));
+      gap_percent_zero = 60;
     end
 
     // Everything back at reset values
-    csr_rst_n = 1'b0;
-    repeat (3) step();
-    csr_rst_n = 1'b1;
+    register_reset(3);
     quiet();
     for (int unsigned addr = 0; addr < 'h1000; addr += 4) begin
       read_reg(addr, rdata);
@@ -1341,11 +1352,7 @@ module mcq_csr_tb;
       // Both resets for 200 cycles, ENABLE written 47 cycles after the end
       p = pick(NUM_PORTS);
       bring_up(p);
-      csr_rst_n  = 1'b0;
-      core_rst_n = 1'b0;
-      repeat (200) step();
-      csr_rst_n     = 1'b1;
-      core_rst_n    = 1'b1;
+      register_reset(200, 1'b1);
       release_cycle = cycle;
       wait_disabled(p);
       if (cycle + 2 > release_cycle + 47) fail("disable sequence too long for the joint reset case");
@@ -1387,10 +1394,8 @@ module mcq_csr_tb;
       bring_up(p);
       write_reg(PORT_BASE + PORT_STRIDE * p, 0);
       wait_disabled(p);
-      while (cycle < fall_cycle[p] + 300) step();
-      csr_rst_n = 1'b0;
-      repeat (1 + pick(10)) step();
-      csr_rst_n = 1'b1;
+      while (cycle + 1 < fall_cycle[p] + 300) step();
+      register_reset(1 + pick(10));
       write_reg(ADDR_PORT_UP_MIN, UP_MIN_RESET);
       wait_disabled(p);
       write_reg(PORT_BASE + PORT_STRIDE * p, 1);
@@ -1399,9 +1404,7 @@ module mcq_csr_tb;
       // Register reset alone while up, ENABLE written as soon as DISABLED
       p = pick(NUM_PORTS);
       bring_up(p);
-      csr_rst_n = 1'b0;
-      repeat (1 + pick(10)) step();
-      csr_rst_n = 1'b1;
+      register_reset(1 + pick(10));
       write_reg(ADDR_PORT_UP_MIN, UP_MIN_RESET);
       wait_disabled(p);
       write_reg(PORT_BASE + PORT_STRIDE * p, 1);
@@ -1410,11 +1413,7 @@ module mcq_csr_tb;
       // Short joint reset while up
       p = pick(NUM_PORTS);
       bring_up(p);
-      csr_rst_n  = 1'b0;
-      core_rst_n = 1'b0;
-      repeat (1 + pick(6)) step();
-      csr_rst_n  = 1'b1;
-      core_rst_n = 1'b1;
+      register_reset(1 + pick(6), 1'b1);
       write_reg(ADDR_PORT_UP_MIN, UP_MIN_RESET);
       wait_disabled(p);
       write_reg(PORT_BASE + PORT_STRIDE * p, 1);
@@ -1427,10 +1426,8 @@ module mcq_csr_tb;
       bring_up(p);
       write_reg(PORT_BASE + PORT_STRIDE * p, 0);
       wait_disabled(p);
-      while (cycle < fall_cycle[p] + 300) step();
-      csr_rst_n = 1'b0;
-      repeat (100) step();
-      csr_rst_n     = 1'b1;
+      while (cycle + 1 < fall_cycle[p] + 300) step();
+      register_reset(100);
       release_cycle = cycle;
       write_reg(ADDR_PORT_UP_MIN, UP_MIN_LONG);
       wait_disabled(p);
@@ -1447,10 +1444,8 @@ module mcq_csr_tb;
       bring_up(p);
       write_reg(PORT_BASE + PORT_STRIDE * p, 0);
       wait_disabled(p);
-      while (cycle < fall_cycle[p] + 300) step();
-      csr_rst_n = 1'b0;
-      repeat (length) step();
-      csr_rst_n     = 1'b1;
+      while (cycle + 1 < fall_cycle[p] + 300) step();
+      register_reset(length);
       release_cycle = cycle;
       write_reg(ADDR_PORT_UP_MIN, UP_MIN_LONG);
       wait_disabled(p);
@@ -1518,9 +1513,7 @@ module mcq_csr_tb;
         end
         11: begin
           // Register reset: every port is disabled and flushed
-          csr_rst_n = 1'b0;
-          repeat (1 + pick(4)) step();
-          csr_rst_n = 1'b1;
+          register_reset(1 + pick(4));
           write_reg(ADDR_PORT_UP_MIN, up_min);
           repeat (pick(FLUSH_DRAIN_CYCLES + 40)) step();
           for (int q = 0; q < NUM_PORTS; q++) begin
@@ -1686,7 +1679,7 @@ module mcq_csr_tb;
     pwdata               = '0;
     pstrb                = '0;
     pprot                = '0;
-    csr_rst_n            = 1'b0;
+    csr_next_rst_n       = 1'b0;
     core_rst_n           = 1'b0;
     model_reset();
     clear_counts();
