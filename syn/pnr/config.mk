@@ -73,6 +73,15 @@ export BUFFER_PORTS_ARGS = -inputs
 # few ps ahead of the extracted parasitics on short input paths.
 export HOLD_SLACK_MARGIN = 10
 
+# The register block's configuration flops drive their pins and also the
+# read-back and write merge, and after the clock tree some of those outputs
+# need the setup repair, which stops at zero. Its repair aims 10 ps above
+# zero, for the same reason as the hold margin.
+PNR_SETUP_MARGIN_mcq_csr = 10
+ifneq ($(PNR_SETUP_MARGIN_$(PNR_UNIT)),)
+export SETUP_SLACK_MARGIN = $(PNR_SETUP_MARGIN_$(PNR_UNIT))
+endif
+
 # Floorplan repair times data pins only, because the reset net has no
 # buffer tree before placement
 export PRE_FLOORPLAN_TCL = $(PNR_REPO)/syn/pnr/reset_exclude.tcl
