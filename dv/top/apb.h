@@ -45,7 +45,37 @@ public:
     bool error() const { return error_; }
     int wait_states() const { return wait_states_; }
 
+    // Pins of the last cycle, driven and seen
+    const ApbPins& driven() const { return driven_; }
+    bool seen_pready() const { return seen_pready_; }
+    bool seen_pslverr() const { return seen_pslverr_; }
+
     ApbPins drive() {
+        driven_ = next_pins();
+        return driven_;
+    }
+
+    void observe(bool pready, uint32_t prdata, bool pslverr) {
+        seen_pready_ = pready;
+        seen_pslverr_ = pslverr;
+        if (state_ == State::setup) {
+            state_ = State::access;
+        } else if (state_ == State::access) {
+            if (!pready) {
+                ++wait_states_;
+                return;
+            }
+            rdata_ = prdata;
+            error_ = pslverr;
+            done_ = true;
+            state_ = State::idle;
+        }
+    }
+
+private:
+    enum class State { idle, waiting, setup, access };
+
+    ApbPins next_pins() {
         ApbPins pins;
         if (state_ == State::waiting) {
             if (idle_left_ > 0) {
@@ -66,24 +96,6 @@ public:
         return pins;
     }
 
-    void observe(bool pready, uint32_t prdata, bool pslverr) {
-        if (state_ == State::setup) {
-            state_ = State::access;
-        } else if (state_ == State::access) {
-            if (!pready) {
-                ++wait_states_;
-                return;
-            }
-            rdata_ = prdata;
-            error_ = pslverr;
-            done_ = true;
-            state_ = State::idle;
-        }
-    }
-
-private:
-    enum class State { idle, waiting, setup, access };
-
     Rng rng_;
     State state_ = State::idle;
     uint32_t addr_ = 0;
@@ -98,6 +110,9 @@ private:
     uint32_t prot_ = 0;
     uint32_t noise_ = 0;
     uint32_t low_bits_ = 0;
+    ApbPins driven_;
+    bool seen_pready_ = false;
+    bool seen_pslverr_ = false;
 };
 
 }  // namespace mcq

@@ -170,6 +170,35 @@ void Env::sample_outputs() {
 
     if (preset_active_ && t.pready && t.psel && t.penable) error("APB transfer completed during preset_n");
     apb.observe(t.pready, t.prdata, t.pslverr);
+    if (digest_pins) fold_pins();
+}
+
+// Fields count only where they have a meaning: a credit's class with its valid, a beat
+// with tx_valid, and prdata and pslverr in the cycle that completes a transfer
+void Env::fold_pins() {
+    Vmcq_top& t = *top_;
+    auto fold = [this](uint64_t value) {
+        for (int k = 0; k < 8; ++k) {
+            pin_digest_ ^= (value >> (8 * k)) & 0xFF;
+            pin_digest_ *= 0x100000001b3ull;
+        }
+    };
+    const bool completes = t.psel && t.penable && t.pready;
+    fold(up_mask_);
+    fold((t.pready ? 1u : 0u) | (t.irq ? 2u : 0u) | (completes && t.pslverr ? 4u : 0u));
+    fold(completes ? t.prdata : 0);
+    for (int p = 0; p < kPorts; ++p) {
+        const uint32_t credit = get_bits(t.rx_credit_valid, p, 1);
+        const uint32_t valid = get_bits(t.tx_valid, p, 1);
+        fold(credit ? 1u | get_bits(t.rx_credit_vc, 3 * p, 3) << 1 : 0u);
+        if (!valid) {
+            fold(0);
+            continue;
+        }
+        fold(1u | get_bits(t.tx_sop, p, 1) << 1 | get_bits(t.tx_eop, p, 1) << 2 | get_bits(t.tx_vc, 3 * p, 3) << 3);
+        for (int w = 0; w < kBeatWords; ++w) fold(t.tx_data[kBeatWords * p + w]);
+    }
+    ++digest_cycles_;
 }
 
 void Env::step() {

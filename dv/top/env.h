@@ -59,6 +59,11 @@ public:
     bool rst_n = true;
     bool preset_n = true;
 
+    // A hash of every output from the first reset on, to compare two builds on one seed
+    bool digest_pins = false;
+    uint64_t pin_digest() const { return pin_digest_; }
+    uint64_t digest_cycles() const { return digest_cycles_; }
+
     // Both resets take effect, and end, this many cycles after the pin changes
     static constexpr int kResetLatency = 3;
 
@@ -124,6 +129,7 @@ private:
 
     void drive_inputs();
     void sample_outputs();
+    void fold_pins();
 
     std::unique_ptr<VerilatedContext> context_;
     std::unique_ptr<Vmcq_top> top_;
@@ -138,6 +144,8 @@ private:
     uint64_t reset_end_ = 0;
     uint64_t last_activity_ = 0;
     uint64_t last_counted_ = 0;
+    uint64_t pin_digest_ = 0xcbf29ce484222325ull;
+    uint64_t digest_cycles_ = 0;
 };
 
 }  // namespace mcq

@@ -9,6 +9,16 @@
 #include "selftest.h"
 #include "tests.h"
 
+namespace {
+
+void print_digest(const mcq::Env& env) {
+    if (env.digest_pins)
+        std::printf("INFO pin digest %016llx over %llu cycles\n", static_cast<unsigned long long>(env.pin_digest()),
+                    static_cast<unsigned long long>(env.digest_cycles()));
+}
+
+}  // namespace
+
 int main(int argc, char** argv) {
     std::setvbuf(stdout, nullptr, _IOLBF, 0);
     mcq::TestArgs args;
@@ -35,8 +45,15 @@ int main(int argc, char** argv) {
     } else try {
         std::unique_ptr<mcq::Env> env(new mcq::Env(args.seed, argc, argv));
         env->watchdog = args.number("watchdog", 3'000'000);
+        env->digest_pins = args.number("pin_digest", 0) != 0;
         std::printf("INFO test %s seed %s, %d ports\n", args.test.c_str(), args.seed.c_str(), env->ports);
-        entry->body(*env, args);
+        try {
+            entry->body(*env, args);
+        } catch (...) {
+            print_digest(*env);
+            throw;
+        }
+        print_digest(*env);
         if (!env->errors.empty()) failure = env->errors.front();
         if (env->errors.size() > 1) std::printf("INFO %zu errors in all\n", env->errors.size());
     } catch (const mcq::TestFailure& e) {

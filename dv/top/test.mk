@@ -52,6 +52,7 @@ $(eval $(call mcq_regress_test,resets,top32,+seed=resets_mid_traffic +cycles=200
 # About 760 CPU seconds, more than the default limit on a loaded machine
 resets_TIMEOUT := 2400
 $(eval $(call mcq_top_test,resets8,top8,+seed=resets8_mid_traffic))
+$(eval $(call mcq_top_test,apb_register_reset,top8,+seed=apb_register_reset_8p))
 
 # Zero-load latency: every pair at 8 ports, one pair in seven at 32 ports, every pair in make perf
 $(eval $(call mcq_regress_test,latency,top32,+seed=latency_sampled_pairs +pair_step=7))

@@ -1126,6 +1126,7 @@ void test_multicast(Env& env, const TestArgs& args) {
 }  // namespace
 
 void test_resets(Env& env, const TestArgs& args);
+void test_apb_register_reset(Env& env, const TestArgs& args);
 void test_port_disable_full(Env& env, const TestArgs& args);
 void test_port_disable_several(Env& env, const TestArgs& args);
 void test_port_disable_oq(Env& env, const TestArgs& args);
@@ -1197,6 +1198,7 @@ const TestEntry* find_test(const std::string& test) {
         {"framing_credits", true, test_framing_credits},
         {"pacing", true, test_pacing},
         {"resets", true, test_resets},
+        {"apb_register_reset", true, test_apb_register_reset},
         {"latency", true, test_latency},
         {"review_three_single_cells", true, with_starter(test_three_single_cells)},
         {"review_one_cell_voq", true, with_starter(test_one_cell_voq)},
