@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <sstream>
+#include <string>
 
 #include "env.h"
 #include "test_steps.h"
@@ -340,7 +341,7 @@ void test_resets(Env& env, const TestArgs& args) {
 // pending completes normally once the reset has ended, against the reset
 // values. The reset is placed on every cycle of a transfer that has not yet
 // completed, and one cycle either side.
-void test_apb_register_reset(Env& env, const TestArgs&) {
+void test_apb_register_reset(Env& env, const TestArgs& args) {
     const int down_port = 2;
     const uint32_t id = 0x4D435131;
     const uint32_t quantum = reg::class_base(3) + reg::kQuantum;
@@ -353,7 +354,12 @@ void test_apb_register_reset(Env& env, const TestArgs&) {
         {"write of QUANTUM", AccessKind::write_register, quantum, true, false},
         {"write of an unmapped address", AccessKind::write_unmapped, 0x0030, true, true},
     };
-    const std::vector<uint64_t> lengths = {1, 2, 3, 70};
+    // Reset lengths at the units, and optionally one access alone by its index and one offset
+    std::vector<uint64_t> lengths;
+    std::istringstream length_list(args.text("lengths", "1:2:3:70"));
+    for (std::string item; std::getline(length_list, item, ':');) lengths.push_back(std::stoull(item));
+    const int only = static_cast<int>(args.number("access", 99));
+    const int only_offset = static_cast<int>(args.number("offset", 99));
 
     env.power_on();
     env.apply_config();
@@ -393,8 +399,10 @@ void test_apb_register_reset(Env& env, const TestArgs&) {
     uint64_t trials = 0, error_while_waiting = 0;
     for (uint64_t length : lengths)
         for (size_t a = 0; a < accesses.size(); ++a) {
+            if (only != 99 && static_cast<int>(a) != only) continue;
             bool met_in_access = false;
             for (int offset = -1; offset <= span[a]; ++offset) {
+                if (only_offset != 99 && offset != only_offset) continue;
                 const Access& access = accesses[a];
 
                 // Values the reset must clear, and the value each access should see before it
@@ -465,7 +473,7 @@ void test_apb_register_reset(Env& env, const TestArgs&) {
                 env.fail_if_errors();
             }
             // The stimulus must meet each access in its access phase at every reset length
-            if (!met_in_access)
+            if (!met_in_access && only_offset == 99)
                 env.error(std::string(accesses[a].name) + " never in its access phase when a reset of " +
                           std::to_string(length) + " cycles reached the units");
         }
