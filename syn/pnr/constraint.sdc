@@ -109,8 +109,11 @@ set_input_delay -min 0 -clock clk {*}$reference $inputs
 set_output_delay -min 0 -clock clk {*}$reference [all_outputs]
 
 # port_id is tied to a constant at every per-port instance, so no path
-# starts at it
+# starts at it. It still takes the unlisted delays, so that every port but
+# the clock has both a minimum and a maximum delay.
 if {[llength $static_inputs] > 0} {
+  set_input_delay -max [expr {$unlisted + $wire}] -clock clk {*}$reference $static_inputs
+  set_input_delay -min 0 -clock clk {*}$reference $static_inputs
   set_false_path -from $static_inputs
 }
 
