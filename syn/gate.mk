@@ -28,6 +28,7 @@ $(GATE_DIR)/netlist/netlist.v: $(GATE_RTL_FILES) syn/synth_unit.tcl syn/abc.scri
 
 gate-sim: $(GATE_DIR)/netlist/netlist.v $(GATE_TB) $(MODELS_F) $(GATE_MACRO_MODELS)
 	@test -n "$(GATE_CELL_MODELS)" || { echo "FAIL gate: no cell models under FLOW_HOME"; exit 1; }
+	rm -rf $(GATE_DIR)/sim
 	mkdir -p $(GATE_DIR)/sim
 	iverilog -g2012 -o $(GATE_DIR)/sim/tb.vvp -s mcq_gate_tb \
 	  $(addprefix -D,$(GATE_DEFINES)) $(GATE_TB) $(GATE_DIR)/netlist/netlist.v \

@@ -77,5 +77,3 @@ export HOLD_SLACK_MARGIN = 10
 # buffer tree before placement
 export PRE_FLOORPLAN_TCL = $(PNR_REPO)/syn/pnr/reset_exclude.tcl
 export POST_FLOORPLAN_TCL = $(PNR_REPO)/syn/pnr/reset_include.tcl
-
-export POST_FINAL_REPORT_TCL = $(PNR_REPO)/syn/pnr/signoff.tcl
