@@ -122,7 +122,7 @@ def main():
             used_memory += job["slot_memory"]
             used_threads += job["slot_threads"]
             print(f"jobs: {job['target']} started at {time.strftime('%H:%M')} "
-                  f"({job['memory']:g} GB, {job['threads']} threads)", flush=True)
+                  f"({job['memory']:g} GB, {job['threads']} thread{'s' if job['threads'] > 1 else ''})", flush=True)
         if waiting and not running and not noted:
             print(f"jobs: waiting for {waiting[0]['slot_memory']:g} GB to be free on the machine",
                   flush=True)

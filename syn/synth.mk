@@ -1,7 +1,7 @@
 # Unit synthesis: Yosys onto ASAP7 RVT cells with the RAMs on the platform's
 # macros, then setup timing with OpenSTA at the slow corner. Included by the
-# top Makefile. make synth runs every unit at 32 ports; one unit alone is
-# make synth-<unit>, and SYNTH_UNITS picks a subset for the summary.
+# top Makefile. make synth runs every unit at 32 ports in parallel; one unit
+# alone is make synth-<unit>, and SYNTH_UNITS picks a subset.
 
 SYNTH_ALL_UNITS := mcq_ingress_port mcq_admission mcq_ingress_buffer mcq_request_agg \
 	mcq_match_engine mcq_mcast_sched mcq_crossbar mcq_output_queue mcq_egress_sched mcq_csr
@@ -81,9 +81,35 @@ SYNTH_INPUT_GROUP_mcq_crossbar := 4096
 # of a per-port unit is tied off at its instance
 SYNTH_STATIC_INPUTS := port_id
 
+# Memory of one unit's run in GB, which make synth reserves while the unit
+# runs. The match engine peaked at 6.2 GB and request aggregation at 1.1 GB.
+# The others are guesses from their cell counts, not measurements.
+SYNTH_MEMORY_mcq_match_engine := 8
+SYNTH_MEMORY_mcq_crossbar := 6
+SYNTH_MEMORY_mcq_mcast_sched := 4
+SYNTH_MEMORY_mcq_ingress_buffer := 4
+SYNTH_MEMORY_mcq_output_queue := 3
+SYNTH_MEMORY_mcq_csr := 3
+SYNTH_MEMORY_mcq_request_agg := 2
+synth_memory = $(or $(SYNTH_MEMORY_$(1)),2)
+
+# make synth starts units biggest first, while their memory fits
+# SYNTH_MEMORY_GB (0 takes the machine's memory less 2 GB) and one core each
+# fits SYNTH_CORES (0 takes every core). The scheduler (syn/run_jobs.py) runs
+# make synth-<unit> with its log in $(SYNTH_DIR)/jobs and goes on past a
+# failure, and the summary follows.
+SYNTH_MEMORY_GB ?= 0
+SYNTH_CORES ?= 0
+# Not written as $(MAKE), so that make -n only prints the command
+SYNTH_JOB_MAKE := $(MAKE)
+
 .PHONY: synth
-synth: $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/$(unit)/timing.rpt)
+synth: $(addprefix $(SYNTH_DIR)/lib/,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS))
 	@status=0; \
+	python3 syn/run_jobs.py --memory $(SYNTH_MEMORY_GB) --cores $(SYNTH_CORES) \
+	  --log-dir $(SYNTH_DIR)/jobs --make $(SYNTH_JOB_MAKE) \
+	  $(foreach unit,$(SYNTH_UNITS),synth-$(unit):$(call synth_memory,$(unit)):1) || status=1; \
+	echo; \
 	printf '%-22s %10s %10s %9s %7s\n' unit "WNS (ps)" cells flops macros; \
 	for unit in $(SYNTH_UNITS); do \
 	  line=$$(grep -E "^$$unit WNS -?[0-9]+ cells [0-9]+ flops [0-9]+ macros [0-9]+$$" \
