@@ -107,8 +107,9 @@ missing Debian package and runs three steps, each with one job slot per core:
 | `mutants` | the deliberate test-bug table `dv/mutants/mutants.tsv` | yes |
 | `regress` | the other 32-port top-level tests (`mcq_regress_test`), run before a release | no |
 | `perf` | full-length queue and throughput runs and the latency of every pair | no |
-| `synth` | Yosys and OpenSTA timing of every unit at 32 ports on ASAP7 (`syn/README.rst`) | no |
-| `pnr`, `gate-sim` | OpenROAD layout unit by unit, and the gate-level test of the 4-port top in Icarus (`syn/pnr/README.rst`) | no |
+| `synth` | Yosys and OpenSTA timing of every unit at 32 ports on ASAP7, the units in parallel within the machine's memory (`syn/README.rst`) | no |
+| `pnr` | OpenROAD layout of every unit in parallel within the machine's memory, sign-off of each (routing, DRC, setup and hold at both corners, clock, port delays) and `gate-sim`, failing on any miss (`syn/pnr/README.rst`) | no |
+| `gate-sim` | the gate-level test of the 4-port top in Icarus from unknown state (`syn/pnr/README.rst`) | no |
 
 A test that misses a performance figure because of a known design problem
 is listed in `dv/known_failing.txt`, with the figures it may miss and a
