@@ -15,6 +15,8 @@ PNR_THREADS ?= 2
 PNR_REDUCED_PORTS := 4
 pnr_ports = $(if $(filter $(1),$(PNR_FULL_UNITS)),32,$(PNR_REDUCED_PORTS))
 
+.PHONY: pnr pnr-report
+
 # Memory of one layout in GB, which make pnr reserves while the unit runs.
 # Detailed routing sets the peak. Measured: the ingress port peaked at
 # 2.9 GB, the match engine reached 5.7 GB and the multicast scheduler 7.7 GB
@@ -48,7 +50,6 @@ PNR_JOB_MAKE := $(MAKE)
 pnr_report_command = python3 syn/pnr_report.py --work $(PNR_DIR) --period $(SYNTH_CLOCK_PS) \
 	--signoff-script syn/pnr/signoff.tcl --gate-log $(GATE_DIR)/sim/run.log $(PNR_UNITS)
 
-.PHONY: pnr pnr-report pnr-signoff
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr: FLOW_HOME is not set"; exit 1; }
 	@status=0; \
@@ -67,7 +68,7 @@ pnr-report:
 pnr-signoff: $(addprefix pnr-signoff-,$(PNR_UNITS))
 
 $(foreach unit,$(PNR_ALL_UNITS),$(eval pnr-$(unit): $(PNR_DIR)/$(unit)/signoff.rpt))
-.PHONY: $(addprefix pnr-,$(PNR_ALL_UNITS)) $(addprefix pnr-signoff-,$(PNR_ALL_UNITS))
+.PHONY: pnr-signoff $(addprefix pnr-,$(PNR_ALL_UNITS)) $(addprefix pnr-signoff-,$(PNR_ALL_UNITS))
 
 # The flow's own make runs without our job server and variables, so that
 # our BUILD and JOBS do not reach it
