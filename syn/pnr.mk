@@ -117,11 +117,7 @@ PNR_SLACK_LIMIT ?= 0
 $(addprefix pnr-endpoints-,$(PNR_ALL_UNITS)): pnr-endpoints-%:
 	@test -f $(PNR_DIR)/$*/results/asap7/$*/base/6_final.spef || \
 	  { echo "FAIL pnr: $* has no finished layout in $(PNR_DIR)"; exit 1; }
-	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp TERM=xterm \
-	  $(MAKE) --no-print-directory -C $(FLOW_HOME) \
-	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(abspath $(PNR_DIR)/$*) \
-	  PNR_REPO=$(abspath .) PNR_UNIT=$* PNR_PORTS=$(call pnr_ports,$*) \
-	  PNR_SLACK_LIMIT=$(PNR_SLACK_LIMIT) NUM_CORES=$(PNR_THREADS) \
+	$(call pnr_flow,$*) PNR_SLACK_LIMIT=$(PNR_SLACK_LIMIT) \
 	  RUN_SCRIPT=$(abspath syn/pnr/violators.tcl) RUN_LOG_NAME_STEM=endpoints run \
 	  > $(PNR_DIR)/$*/endpoints.log 2>&1 || \
 	  { tail -n 20 $(PNR_DIR)/$*/endpoints.log; echo "FAIL pnr: endpoint report of $* stopped"; exit 1; }
