@@ -86,5 +86,3 @@ endif
 # buffer tree before placement
 export PRE_FLOORPLAN_TCL = $(PNR_REPO)/syn/pnr/reset_exclude.tcl
 export POST_FLOORPLAN_TCL = $(PNR_REPO)/syn/pnr/reset_include.tcl
-
-export POST_FINAL_REPORT_TCL = $(PNR_REPO)/syn/pnr/signoff.tcl
