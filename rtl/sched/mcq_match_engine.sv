@@ -186,14 +186,16 @@ module mcq_match_engine
   port_mask_t [   NUM_PORTS-1:0]                                 lane_ordinary_thin;
 
   // Late-fill unicast step
-  port_mask_t                                                    issue_out_matched;
+  logic       [   NUM_PORTS-1:0][  NUM_PORTS-1:0]                step_req;
+  port_mask_t                                                    step_start;
+  port_mask_t                                                    step_in_free;
+  port_mask_t                                                    step_out_free;
   logic       [   NUM_PORTS-1:0][  NUM_PORTS-1:0]                step_open;
   logic       [     SOURCES-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] late_source;
   port_mask_t                                                    step_in_set;
   port_t      [   NUM_PORTS-1:0]                                 step_in_dest;
   port_mask_t                                                    step_out_set;
-  port_mask_t                                                    build_uc_valid;
-  port_t      [   NUM_PORTS-1:0]                                 build_uc_dest;
+  logic       [   NUM_PORTS-1:0][  NUM_PORTS-1:0]                step_pair;
   logic       [MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] slot_hold;
 
   // Late fill request
@@ -422,7 +424,6 @@ module mcq_match_engine
       .issue_uc_valid      (issue_uc_valid),
       .issue_uc_dest       (issue_uc_dest),
       .issue_mc_busy       (issue_mc_busy),
-      .issue_out_matched   (issue_out_matched),
       .issue_mc_claim      (issue_mc_claim),
       .issue_mc_src        (issue_mc_src),
       .issue_mc_class      (issue_mc_class),
@@ -636,52 +637,72 @@ module mcq_match_engine
   assign mcast.late_in_free  = late_in_free;
   assign mcast.late_out_free = late_out_free;
 
+  // Inputs of the late-fill unicast step, registered in the late fill cycle.
+  // The store changes a slot's requests only at its snapshot and its
+  // completion load, so the copy taken a cycle early is exact. The free ports
+  // are those offered to the multicast late fill less the ones it took,
+  // which is the slot state of the issue build cycle.
+  always_ff @(posedge clk) begin
+    step_req <= slot_req[stage_number[OFFSET_LATE][INFLIGHT_W-1:0]];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_start    <= '1;
+      step_in_free  <= '0;
+      step_out_free <= '0;
+    end else begin
+      for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+        step_start[j] <= j >= 32'(stage_number[OFFSET_LATE][PORT_W-1:0]);
+      end
+      step_in_free  <= stage_valid[OFFSET_LATE] ? late_in_free & ~mcast.late_in_busy : '0;
+      step_out_free <= stage_valid[OFFSET_LATE] ? late_out_free & ~mcast.late_out_claim : '0;
+    end
+  end
+
   // Late-fill unicast step over the requests still kept and open in the late
   // lane, on the ports left free by the multicast late fill. Only conditional
   // requests unmasked after the load can be open with both ends free here.
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_step
     for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
-      assign step_open[i][j] = slot_req[stage_number[OFFSET_BUILD][INFLIGHT_W-1:0]][i][j] &&
-          !lane_closed[LATE_LANE][j][i];
+      assign step_open[i][j] = step_req[i][j] && !lane_closed[LATE_LANE][j][i];
     end
   end
 
   mcq_match_late #(
       .SOURCES(SOURCES)
   ) u_late (
-      .active   (stage_valid[OFFSET_BUILD]),
-      .start    (stage_number[OFFSET_BUILD][PORT_W-1:0]),
-      .open_pair(step_open),
-      .source   (late_source),
-      .in_free  (~(issue_uc_valid | issue_mc_busy)),
-      .out_free (~issue_out_matched),
-      .in_set   (step_in_set),
-      .in_dest  (step_in_dest),
-      .out_set  (step_out_set)
+      .start_mask(step_start),
+      .open_pair (step_open),
+      .source    (late_source),
+      .in_free   (step_in_free),
+      .out_free  (step_out_free),
+      .in_set    (step_in_set),
+      .in_dest   (step_in_dest),
+      .out_set   (step_out_set),
+      .pair      (step_pair)
   );
-
-  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_build
-    assign build_uc_valid[i] = issue_uc_valid[i] | step_in_set[i];
-    assign build_uc_dest[i]  = step_in_set[i] ? step_in_dest[i] : issue_uc_dest[i];
-  end
 
   // Issue, on plane A for even matching numbers
   mcq_match_issue u_issue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .build      (stage_valid[OFFSET_BUILD]),
-      .build_plane(stage_number[OFFSET_BUILD][0]),
-      .uc_valid   (build_uc_valid),
-      .uc_dest    (build_uc_dest),
-      .mc_busy    (issue_mc_busy),
-      .mc_claim   (issue_mc_claim),
-      .mc_src     (issue_mc_src),
-      .mc_class   (issue_mc_class),
-      .req_class  (issue_class),
-      .issue_valid(issue.valid),
-      .issue_plane(issue.plane),
-      .by_output  (issue.by_output),
-      .by_input   (issue.by_input)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .build       (stage_valid[OFFSET_BUILD]),
+      .build_plane (stage_number[OFFSET_BUILD][0]),
+      .uc_valid    (issue_uc_valid),
+      .uc_dest     (issue_uc_dest),
+      .step_in_set (step_in_set),
+      .step_in_dest(step_in_dest),
+      .step_pair   (step_pair),
+      .mc_busy     (issue_mc_busy),
+      .mc_claim    (issue_mc_claim),
+      .mc_src      (issue_mc_src),
+      .mc_class    (issue_mc_class),
+      .req_class   (issue_class),
+      .issue_valid (issue.valid),
+      .issue_plane (issue.plane),
+      .by_output   (issue.by_output),
+      .by_input    (issue.by_input)
   );
 
 endmodule

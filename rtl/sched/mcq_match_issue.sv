@@ -1,7 +1,8 @@
 // Issue register of the matching engine. We turn the per-input unicast matches
 // and per-output multicast claims of the finished slot into the by-output and
 // by-input views, look up the class of every unicast pair in the snapshot, and
-// register the result for one cycle.
+// register the result for one cycle. The pairs of the late-fill unicast step
+// come last, as a matrix, and are merged into both views without a decode.
 module mcq_match_issue
   import mcq_pkg::*;
 (
@@ -12,6 +13,9 @@ module mcq_match_issue
     input logic                                      build_plane,
     input port_mask_t                                uc_valid,
     input port_t      [NUM_PORTS-1:0]                uc_dest,
+    input port_mask_t                                step_in_set,
+    input port_t      [NUM_PORTS-1:0]                step_in_dest,
+    input logic       [NUM_PORTS-1:0][NUM_PORTS-1:0] step_pair,
     input port_mask_t                                mc_busy,
     input port_mask_t                                mc_claim,
     input port_t      [NUM_PORTS-1:0]                mc_src,
@@ -24,19 +28,29 @@ module mcq_match_issue
     output issue_in_t  [NUM_PORTS-1:0] by_input
 );
 
-  // Unicast matches as a matrix, [input][output]
+  // Unicast matches as a matrix, [input][output]. A step pair takes the
+  // place of the input's earlier match.
   logic       [NUM_PORTS-1:0][NUM_PORTS-1:0] matched;
   class_t     [NUM_PORTS-1:0]                uc_class;
+  class_t     [NUM_PORTS-1:0]                step_class;
   class_t     [NUM_PORTS-1:0]                mc_in_class;
   issue_out_t [NUM_PORTS-1:0]                next_by_output;
   issue_in_t  [NUM_PORTS-1:0]                next_by_input;
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_input
     for (genvar j = 0; j < NUM_PORTS; j++) begin : g_pair
-      assign matched[i][j] = uc_valid[i] && (uc_dest[i] == port_t'(j));
+      assign matched[i][j] = (uc_valid[i] && !step_in_set[i] && (uc_dest[i] == port_t'(j))) ||
+          step_pair[i][j];
     end
 
     assign uc_class[i] = req_class[i][uc_dest[i]];
+
+    always_comb begin
+      step_class[i] = '0;
+      for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+        step_class[i] = step_class[i] | ({CLASS_W{step_pair[i][j]}} & req_class[i][j]);
+      end
+    end
 
     // Class of the multicast cell this input serves
     always_comb begin
@@ -51,7 +65,11 @@ module mcq_match_issue
     // A multicast input has no single destination, so dest is zero
     always_comb begin
       next_by_input[i] = '0;
-      if (build && uc_valid[i]) begin
+      if (build && step_in_set[i]) begin
+        next_by_input[i].valid  = 1'b1;
+        next_by_input[i].dest   = step_in_dest[i];
+        next_by_input[i].tclass = step_class[i];
+      end else if (build && uc_valid[i]) begin
         next_by_input[i].valid  = 1'b1;
         next_by_input[i].dest   = uc_dest[i];
         next_by_input[i].tclass = uc_class[i];
@@ -63,6 +81,7 @@ module mcq_match_issue
     end
   end
 
+  // Each output has at most one matched input, whose class is that of the pair
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
     port_t  src;
     class_t src_class;
@@ -74,7 +93,7 @@ module mcq_match_issue
       taken     = 1'b0;
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         src       = src | ({PORT_W{matched[i][j]}} & port_t'(i));
-        src_class = src_class | ({CLASS_W{matched[i][j]}} & uc_class[i]);
+        src_class = src_class | ({CLASS_W{matched[i][j]}} & req_class[i][j]);
         taken     = taken | matched[i][j];
       end
     end

@@ -90,7 +90,6 @@ module mcq_match_state
     output port_mask_t                  issue_uc_valid,
     output port_t      [ NUM_PORTS-1:0] issue_uc_dest,
     output port_mask_t                  issue_mc_busy,
-    output port_mask_t                  issue_out_matched,
     output port_mask_t                  issue_mc_claim,
     output port_t      [ NUM_PORTS-1:0] issue_mc_src,
     output class_t     [ NUM_PORTS-1:0] issue_mc_class,
@@ -428,7 +427,6 @@ module mcq_match_state
   assign issue_uc_valid = uc_valid[issue_slot];
   assign issue_uc_dest = uc_dest[issue_slot];
   assign issue_mc_busy = mc_busy[issue_slot];
-  assign issue_out_matched = out_matched[issue_slot];
   assign issue_mc_claim = mc_claim[issue_slot];
   assign issue_mc_src = mc_src[issue_slot];
   assign issue_mc_class = mc_class[issue_slot];
