@@ -68,3 +68,28 @@ formal:
 	  grep -qs "^PASS" $(BUILD)/formal/$$proof.result || status=1; \
 	done; \
 	exit $$status
+
+# Equivalence of the matching engine's late-fill unicast step and issue build
+# with a reference revision, outside make formal because it reads the
+# reference from git (formal/equiv/ref_rtl.sh). The step tasks are complete
+# proofs of the logic between the registers, and the cover shows the
+# engine-level harness reaching the step's second and third sources.
+EQUIV_REF ?= 79063e1
+EQUIV_PROOFS := equiv_step_p4 equiv_step_p8 equiv_step_p16 equiv_late_cover
+$(foreach proof,$(EQUIV_PROOFS),$(eval $(call formal_rule,$(proof))))
+
+.PHONY: formal-equiv-ref
+formal-equiv-ref:
+	@rm -rf formal/equiv/ref
+	@formal/equiv/ref_rtl.sh $(EQUIV_REF) formal/equiv/ref
+$(addprefix formal-run-,$(EQUIV_PROOFS)): formal-equiv-ref
+
+.PHONY: formal-equiv
+formal-equiv: formal-equiv-ref
+	@$(MAKE) --no-print-directory $(FORMAL_JOBS) $(addprefix formal-run-,$(EQUIV_PROOFS))
+	@status=0; \
+	for proof in $(EQUIV_PROOFS); do \
+	  cat $(BUILD)/formal/$$proof.result 2>/dev/null || echo "FAIL $$proof: no result"; \
+	  grep -qs "^PASS" $(BUILD)/formal/$$proof.result || status=1; \
+	done; \
+	exit $$status

@@ -871,6 +871,35 @@ module mcq_match_stage_formal
   store_holds_cond :
   assert property (@(posedge clk) !rst_n || store_cond_ok);
 
+  // The late-fill unicast step reads registers loaded in the late fill cycle:
+  // the requests of its slot, the round-robin start as a mask, and the ports
+  // its slot leaves free, zero outside the issue build cycle
+  logic  step_inputs_ok;
+  slot_t build_slot;
+
+  assign build_slot = u_engine.stage_number[STAGE_BUILD][INFLIGHT_W-1:0];
+
+  always_comb begin
+    step_inputs_ok = 1'b1;
+    for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+      if (u_engine.step_start[j] != (j >= 32'(u_engine.stage_number[STAGE_BUILD][PORT_W-1:0]))) begin
+        step_inputs_ok = 1'b0;
+      end
+    end
+    if (u_engine.stage_valid[STAGE_BUILD]) begin
+      if (u_engine.step_req != u_engine.u_store.req[build_slot] ||
+          u_engine.step_in_free != ~u_engine.u_state.in_matched[build_slot] ||
+          u_engine.step_out_free != ~u_engine.u_state.out_matched[build_slot]) begin
+        step_inputs_ok = 1'b0;
+      end
+    end else if (u_engine.step_in_free != '0 || u_engine.step_out_free != '0) begin
+      step_inputs_ok = 1'b0;
+    end
+  end
+
+  step_inputs_registered :
+  assert property (@(posedge clk) !rst_n || step_inputs_ok);
+
   // Completion progress: once block d of a slot has run, every loaded
   // request on diagonal d, (i, i + slot + d), has an end matched
   logic complete_ok;

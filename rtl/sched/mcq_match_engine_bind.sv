@@ -65,5 +65,7 @@ bind mcq_match_engine mcq_match_engine_chk #(
     .step_in_set         (step_in_set),
     .step_in_dest        (step_in_dest),
     .step_out_set        (step_out_set),
+    .issue_uc_valid      (issue_uc_valid),
+    .issue_mc_busy       (issue_mc_busy),
     .start_proposal      (start_proposal)
 );

@@ -79,6 +79,8 @@ module mcq_match_engine_chk
     input port_mask_t                                   step_in_set,
     input port_t      [  NUM_PORTS-1:0]                 step_in_dest,
     input port_mask_t                                   step_out_set,
+    input port_mask_t                                   issue_uc_valid,
+    input port_mask_t                                   issue_mc_busy,
     input port_mask_t [  NUM_PORTS-1:0]                 start_proposal
 );
 
@@ -504,6 +506,12 @@ module mcq_match_engine_chk
       step_out_set
   ))
   else $error("mcq_match_engine: the late-fill unicast step shares a port");
+
+  // The issue build merges the step's pairs with the slot's matches by OR
+  late_step_free_inputs :
+  assert property (@(posedge clk) disable iff (!armed)
+    (step_in_set & (issue_uc_valid | issue_mc_busy)) == '0)
+  else $error("mcq_match_engine: the late-fill unicast step took a matched input");
 
   // Cases for the coverage count: a conditional pair issued, one withdrawn
   // with both ends free, and the late-fill unicast step in use

@@ -28,8 +28,9 @@ module mcq_match_issue
     output issue_in_t  [NUM_PORTS-1:0] by_input
 );
 
-  // Unicast matches as a matrix, [input][output]. A step pair takes the
-  // place of the input's earlier match.
+  // Unicast matches as a matrix, [input][output]. The step takes only inputs
+  // free in the slot state, so its pairs are merged with a plain OR, as the
+  // engine checker asserts.
   logic       [NUM_PORTS-1:0][NUM_PORTS-1:0] matched;
   class_t     [NUM_PORTS-1:0]                uc_class;
   class_t     [NUM_PORTS-1:0]                step_class;
@@ -39,8 +40,7 @@ module mcq_match_issue
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_input
     for (genvar j = 0; j < NUM_PORTS; j++) begin : g_pair
-      assign matched[i][j] = (uc_valid[i] && !step_in_set[i] && (uc_dest[i] == port_t'(j))) ||
-          step_pair[i][j];
+      assign matched[i][j] = (uc_valid[i] && (uc_dest[i] == port_t'(j))) || step_pair[i][j];
     end
 
     assign uc_class[i] = req_class[i][uc_dest[i]];
