@@ -45,8 +45,10 @@ module mcq_match_claims
     input  logic       [LIVE_LANES-1:0][INFLIGHT_W-1:0] lane_slot,
     output port_mask_t [LIVE_LANES-1:0][ NUM_PORTS-1:0] lane_cond_block,
 
-    // Dropped conditional requests of every slot, which hold nothing
+    // Dropped conditional requests of every slot, which hold nothing, now
+    // and in the next cycle
     output logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] dropped,
+    output logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] dropped_next,
 
     // Late-fill claims of the matchings one to SOURCES numbers older than the
     // one in its issue build cycle, in any class, as [source][input][output]
@@ -173,10 +175,11 @@ module mcq_match_claims
     end
 
     // A dropped request stays shut
+    assign dropped_next[k] = opened ? '0 : dropped[k] | (kill & shut[k]);
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        shut[k]    <= '0;
-        dropped[k] <= '0;
+        shut[k] <= '0;
       end else if (opened) begin
         for (int unsigned i = 0; i < NUM_PORTS; i++) begin
           for (int unsigned j = 0; j < NUM_PORTS; j++) begin
@@ -185,10 +188,16 @@ module mcq_match_claims
                 late_out_class[j] == open_class[i][j]);
           end
         end
+      end else begin
+        shut[k] <= shut[k] & ~(unmask & ~dropped[k]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
         dropped[k] <= '0;
       end else begin
-        shut[k]    <= shut[k] & ~(unmask & ~dropped[k]);
-        dropped[k] <= dropped[k] | (kill & shut[k]);
+        dropped[k] <= dropped_next[k];
       end
     end
   end

@@ -121,6 +121,7 @@ module mcq_match_engine
 
   // Store reads
   logic       [MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] slot_req;
+  logic       [MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] slot_req_next;
   port_mask_t [       BANKS-1:0][  NUM_PORTS-1:0]                grant_req;
   port_mask_t [       BANKS-1:0][  NUM_PORTS-1:0][  LEVEL_W-1:0] grant_level_bit;
   logic       [       BANKS-1:0]                                 grant_copy;
@@ -134,7 +135,9 @@ module mcq_match_engine
   class_t     [MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] slot_class;
   logic       [MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] slot_many;
   logic       [MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] slot_dropped;
+  logic       [MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] slot_dropped_next;
   logic       [MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] slot_live_req;
+  logic       [MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] slot_live_req_next;
   class_t     [   NUM_PORTS-1:0][  NUM_PORTS-1:0]                issue_class;
 
   // State views and writes
@@ -349,6 +352,7 @@ module mcq_match_engine
       .write_many       (snap_many),
       .write_many_column(column_many),
       .req              (slot_req),
+      .req_next         (slot_req_next),
       .tclass           (slot_class),
       .cond_thin        (slot_cond_thin),
       .many             (slot_many),
@@ -427,6 +431,7 @@ module mcq_match_engine
       .issue_mc_src        (issue_mc_src),
       .issue_mc_class      (issue_mc_class),
       .req                 (slot_live_req),
+      .req_next            (slot_live_req_next),
       .hold_valid          (snapshot.hold_valid),
       .hold                (slot_hold),
       .hold_firm           (snapshot.hold_firm),
@@ -443,6 +448,7 @@ module mcq_match_engine
 
   // A dropped conditional request holds nothing
   assign slot_live_req = slot_req & ~slot_dropped;
+  assign slot_live_req_next = slot_req_next & ~slot_dropped_next;
 
   // Claims that decide the conditional requests, and the conditional masks
   mcq_match_claims #(
@@ -469,6 +475,7 @@ module mcq_match_engine
       .lane_slot      (lane_slot),
       .lane_cond_block(lane_cond_block),
       .dropped        (slot_dropped),
+      .dropped_next   (slot_dropped_next),
       .late_source    (late_source),
       .recent_pair    (cond_recent)
   );

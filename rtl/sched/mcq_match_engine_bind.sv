@@ -65,5 +65,8 @@ bind mcq_match_engine mcq_match_engine_chk #(
     .step_in_set         (step_in_set),
     .step_in_dest        (step_in_dest),
     .step_out_set        (step_out_set),
-    .start_proposal      (start_proposal)
+    .start_proposal      (start_proposal),
+    .state_in_flight     (u_state.in_flight),
+    .state_held          (u_state.held),
+    .state_held_firm     (u_state.held_firm)
 );

@@ -79,7 +79,12 @@ module mcq_match_engine_chk
     input port_mask_t                                   step_in_set,
     input port_t      [  NUM_PORTS-1:0]                 step_in_dest,
     input port_mask_t                                   step_out_set,
-    input port_mask_t [  NUM_PORTS-1:0]                 start_proposal
+    input port_mask_t [  NUM_PORTS-1:0]                 start_proposal,
+
+    // Holds of the present slot state
+    input logic [MAX_INFLIGHT-1:0]                               state_in_flight,
+    input logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] state_held,
+    input logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] state_held_firm
 );
 
   // Assertions armed after reset
@@ -727,6 +732,13 @@ module mcq_match_engine_chk
   hold_class_kept :
   assert property (@(posedge clk) disable iff (!armed) hold_classes)
   else $error("mcq_match_engine: hold_class differs from the snapshot");
+
+  // The hold outputs are loaded from the next slot state, so in every cycle
+  // they must equal the holds of the present one
+  holds_registered :
+  assert property (@(posedge clk) disable iff (!armed)
+    hold_valid == state_in_flight && hold == state_held && hold_firm == state_held_firm)
+  else $error("mcq_match_engine: hold outputs differ from the holds of the slot state");
 
   // Multicast replies: an input is busy exactly when it claims, all claims
   // of one input carry one class, and late claims take free ports only

@@ -1,8 +1,10 @@
 // Per-slot state of the matchings in flight: unicast matches by input,
 // multicast claims by output, the matched outputs, and the holds that request
 // aggregation reads. Every stage reads and writes its own slot in place, so a
-// hold always follows the registered state of its matching. Slot k belongs to
-// bank k mod 2, and only that bank's accept and completion steps write it.
+// hold always follows the registered state of its matching. The holds leave
+// from flops of their own, loaded with the holds of the next state. Slot k
+// belongs to bank k mod 2, and only that bank's accept and completion steps
+// write it.
 // The unicast matches of each issued matching are kept by slot until the
 // matching eight numbers later issues, and from the holds and those records
 // we build the live masks of the matchings about to grant or load, and of the
@@ -95,8 +97,9 @@ module mcq_match_state
     output port_t      [ NUM_PORTS-1:0] issue_mc_src,
     output class_t     [ NUM_PORTS-1:0] issue_mc_class,
 
-    // Holds
+    // Holds. The requests come as kept now and as kept in the next cycle.
     input  logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] req,
+    input  logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] req_next,
     output logic [MAX_INFLIGHT-1:0]                               hold_valid,
     output logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold,
     output logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] hold_firm,
@@ -117,6 +120,7 @@ module mcq_match_state
   localparam int unsigned SPENT_LANE = MASK_LANES - 1;
 
   // Control state
+  logic       [MAX_INFLIGHT-1:0]                               in_flight;
   port_mask_t [MAX_INFLIGHT-1:0]                               uc_valid;
   port_mask_t [MAX_INFLIGHT-1:0]                               mc_busy;
   port_mask_t [MAX_INFLIGHT-1:0]                               mc_claim;
@@ -133,11 +137,27 @@ module mcq_match_state
   port_t      [MAX_INFLIGHT-1:0][NUM_PORTS-1:0]                mc_src;
   class_t     [MAX_INFLIGHT-1:0][NUM_PORTS-1:0]                mc_class;
 
+  // Holds of the present state, for the live masks
+  logic       [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] held;
+  logic       [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] held_firm;
+
   // Spent requests of the last mask lane, by output, and their slot
   port_mask_t [   NUM_PORTS-1:0]                               firm_touched_one;
   port_mask_t [   NUM_PORTS-1:0]                               firm_touched_two;
   port_mask_t [   NUM_PORTS-1:0]                               spent;
   logic       [  INFLIGHT_W-1:0]                               spent_slot;
+  port_mask_t [   NUM_PORTS-1:0]                               spent_next;
+  logic       [  INFLIGHT_W-1:0]                               spent_slot_next;
+
+  // Outputs a slot has matched to one input, and those free to it
+  function automatic port_mask_t matched_row(logic valid, port_t dest);
+    return valid ? (port_mask_t'(1) << dest) : '0;
+  endfunction
+
+  function automatic port_mask_t free_row(logic input_matched, port_mask_t outputs_matched,
+                                          port_mask_t spent_row);
+    return input_matched ? '0 : ~outputs_matched & ~spent_row;
+  endfunction
 
   for (genvar k = 0; k < MAX_INFLIGHT; k++) begin : g_slot
     localparam int unsigned BANK = k % BANKS;
@@ -182,52 +202,81 @@ module mcq_match_state
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        hold_valid[k]  <= 1'b0;
-        uc_valid[k]    <= '0;
-        mc_busy[k]     <= '0;
-        mc_claim[k]    <= '0;
-        out_matched[k] <= '0;
-      end else begin
-        if (opened) begin
-          hold_valid[k] <= 1'b1;
-        end else if (closed) begin
-          hold_valid[k] <= 1'b0;
-        end
+    // Next state of the slot
+    logic                       in_flight_next;
+    port_mask_t                 uc_valid_next;
+    port_mask_t                 mc_busy_next;
+    port_mask_t                 mc_claim_next;
+    port_mask_t                 out_matched_next;
+    port_mask_t                 in_matched_next;
+    port_t      [NUM_PORTS-1:0] uc_dest_next;
 
-        if (opened) begin
-          uc_valid[k]    <= '0;
-          mc_busy[k]     <= '0;
-          mc_claim[k]    <= '0;
-          out_matched[k] <= '0;
-        end else if (early_hit) begin
-          mc_busy[k]     <= early_in_busy;
-          mc_claim[k]    <= early_out_claim;
-          out_matched[k] <= early_out_claim;
-        end else if (late_hit) begin
-          mc_busy[k]     <= mc_busy[k] | late_in_busy;
-          mc_claim[k]    <= mc_claim[k] | late_out_claim;
-          out_matched[k] <= out_matched[k] | late_out_claim;
-        end else begin
-          uc_valid[k]    <= uc_valid[k] | uc_set;
-          out_matched[k] <= out_matched[k] | out_set;
+    always_comb begin
+      in_flight_next = in_flight[k];
+      if (opened) begin
+        in_flight_next = 1'b1;
+      end else if (closed) begin
+        in_flight_next = 1'b0;
+      end
+    end
+
+    always_comb begin
+      uc_valid_next    = uc_valid[k];
+      mc_busy_next     = mc_busy[k];
+      mc_claim_next    = mc_claim[k];
+      out_matched_next = out_matched[k];
+      if (opened) begin
+        uc_valid_next    = '0;
+        mc_busy_next     = '0;
+        mc_claim_next    = '0;
+        out_matched_next = '0;
+      end else if (early_hit) begin
+        mc_busy_next     = early_in_busy;
+        mc_claim_next    = early_out_claim;
+        out_matched_next = early_out_claim;
+      end else if (late_hit) begin
+        mc_busy_next     = mc_busy[k] | late_in_busy;
+        mc_claim_next    = mc_claim[k] | late_out_claim;
+        out_matched_next = out_matched[k] | late_out_claim;
+      end else begin
+        uc_valid_next    = uc_valid[k] | uc_set;
+        out_matched_next = out_matched[k] | out_set;
+      end
+    end
+
+    always_comb begin
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        uc_dest_next[i] = uc_dest[k][i];
+        if (start_hit && start_in_set[i]) begin
+          uc_dest_next[i] = start_in_dest[i];
+        end else if (accept_hit && accept_in_set[BANK][i]) begin
+          uc_dest_next[i] = accept_in_dest[BANK][i];
+        end else if (complete_hit && complete_in_set[BANK][i]) begin
+          uc_dest_next[i] = complete_in_dest[BANK][i];
+        end else if (step_hit && step_in_set[i]) begin
+          uc_dest_next[i] = step_in_dest[i];
         end
       end
     end
 
     always_ff @(posedge clk) begin
-      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-        if (start_hit && start_in_set[i]) begin
-          uc_dest[k][i] <= start_in_dest[i];
-        end else if (accept_hit && accept_in_set[BANK][i]) begin
-          uc_dest[k][i] <= accept_in_dest[BANK][i];
-        end else if (complete_hit && complete_in_set[BANK][i]) begin
-          uc_dest[k][i] <= complete_in_dest[BANK][i];
-        end else if (step_hit && step_in_set[i]) begin
-          uc_dest[k][i] <= step_in_dest[i];
-        end
+      if (!rst_n) begin
+        in_flight[k]   <= 1'b0;
+        uc_valid[k]    <= '0;
+        mc_busy[k]     <= '0;
+        mc_claim[k]    <= '0;
+        out_matched[k] <= '0;
+      end else begin
+        in_flight[k]   <= in_flight_next;
+        uc_valid[k]    <= uc_valid_next;
+        mc_busy[k]     <= mc_busy_next;
+        mc_claim[k]    <= mc_claim_next;
+        out_matched[k] <= out_matched_next;
       end
+    end
+
+    always_ff @(posedge clk) begin
+      uc_dest[k] <= uc_dest_next;
       for (int unsigned j = 0; j < NUM_PORTS; j++) begin
         if (early_hit && early_out_claim[j]) begin
           mc_src[k][j]   <= early_out_src[j];
@@ -239,23 +288,52 @@ module mcq_match_state
       end
     end
 
-    assign in_matched[k] = uc_valid[k] | mc_busy[k];
+    assign in_matched[k]   = uc_valid[k] | mc_busy[k];
+    assign in_matched_next = uc_valid_next | mc_busy_next;
 
     // A slot holds a request while it has matched it, or while neither end
-    // is matched yet
+    // is matched yet. The live masks read the holds of the present state.
+    // Request aggregation reads the holds from flops that only drive the
+    // ports, loaded from the next state, because the boundary takes them as
+    // registered.
     for (genvar i = 0; i < NUM_PORTS; i++) begin : g_hold
-      port_mask_t matched_row;
-      port_mask_t free_row;
       port_mask_t spent_row;
+      port_mask_t spent_row_next;
+      port_mask_t matched_now;
+      port_mask_t matched_next;
+      port_mask_t free_now;
+      port_mask_t free_next;
 
       for (genvar j = 0; j < NUM_PORTS; j++) begin : g_spent
         assign spent_row[j] = spent_slot == INFLIGHT_W'(k) && spent[j][i];
+        assign spent_row_next[j] = spent_slot_next == INFLIGHT_W'(k) && spent_next[j][i];
       end
 
-      assign matched_row     = uc_valid[k][i] ? (port_mask_t'(1) << uc_dest[k][i]) : '0;
-      assign free_row        = in_matched[k][i] ? '0 : ~out_matched[k] & ~spent_row;
-      assign hold[k][i]      = req[k][i] & (matched_row | free_row) & {NUM_PORTS{hold_valid[k]}};
-      assign hold_firm[k][i] = req[k][i] & matched_row & {NUM_PORTS{hold_valid[k]}};
+      assign matched_now = matched_row(uc_valid[k][i], uc_dest[k][i]);
+      assign free_now = free_row(in_matched[k][i], out_matched[k], spent_row);
+      assign held[k][i] = req[k][i] & (matched_now | free_now) & {NUM_PORTS{in_flight[k]}};
+      assign held_firm[k][i] = req[k][i] & matched_now & {NUM_PORTS{in_flight[k]}};
+
+      assign matched_next = matched_row(uc_valid_next[i], uc_dest_next[i]);
+      assign free_next = free_row(in_matched_next[i], out_matched_next, spent_row_next);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          hold[k][i]      <= '0;
+          hold_firm[k][i] <= '0;
+        end else begin
+          hold[k][i] <= req_next[k][i] & (matched_next | free_next) & {NUM_PORTS{in_flight_next}};
+          hold_firm[k][i] <= req_next[k][i] & matched_next & {NUM_PORTS{in_flight_next}};
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        hold_valid[k] <= 1'b0;
+      end else begin
+        hold_valid[k] <= in_flight_next;
+      end
     end
 
     // Issue record. Every issue position retires its slot's record, and a
@@ -342,7 +420,7 @@ module mcq_match_state
         logic [NUM_PORTS-1:0][NUM_PORTS-1:0] takes;
         takes = '0;
         if (use_hold[k]) begin
-          takes = hold[k];
+          takes = held[k];
         end
         if (use_issued[k]) begin
           takes = issued[k];
@@ -371,7 +449,7 @@ module mcq_match_state
           logic [NUM_PORTS-1:0][NUM_PORTS-1:0] takes;
           takes = '0;
           if (use_hold[k]) begin
-            takes = hold_firm[k];
+            takes = held_firm[k];
           end
           if (use_issued[k]) begin
             takes = issued[k];
@@ -406,20 +484,26 @@ module mcq_match_state
   // it. It is ordinary, so nothing keeps it past the load, and a younger
   // matching need not count its pending hold. The lane serves this slot in
   // the next cycle, when the hold is left out.
+  always_comb begin
+    for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+      spent_next[j] = lane_ordinary_thin[j] &
+          ((lane_many[SPENT_LANE][j] & firm_touched_two[j]) |
+           (~lane_many[SPENT_LANE][j] & firm_touched_one[j]));
+    end
+  end
+
+  assign spent_slot_next = lane_slot[SPENT_LANE];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       spent <= '0;
     end else begin
-      for (int unsigned j = 0; j < NUM_PORTS; j++) begin
-        spent[j] <= lane_ordinary_thin[j] &
-            ((lane_many[SPENT_LANE][j] & firm_touched_two[j]) |
-             (~lane_many[SPENT_LANE][j] & firm_touched_one[j]));
-      end
+      spent <= spent_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    spent_slot <= lane_slot[SPENT_LANE];
+    spent_slot <= spent_slot_next;
   end
 
   assign start_in_matched = in_matched[start_slot];

@@ -30,8 +30,9 @@ module mcq_match_store
     input logic       [ NUM_PORTS-1:0][NUM_PORTS-1:0] write_many,
     input port_mask_t [ NUM_PORTS-1:0]                write_many_column,
 
-    // Every slot, for the holds
+    // Every slot, for the holds, and the requests kept in the next cycle
     output logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] req,
+    output logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] req_next,
     output class_t [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] tclass,
     output logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] cond_thin,
     output logic   [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] many,
@@ -71,9 +72,24 @@ module mcq_match_store
   // Written once per matching and never reset, because every read is of a
   // slot that a snapshot has written. The load and the snapshot never share
   // a slot.
+  for (genvar k = 0; k < MAX_INFLIGHT; k++) begin : g_next
+    always_comb begin
+      req_next[k] = req[k];
+      if (write && write_slot == INFLIGHT_W'(k)) begin
+        req_next[k] = write_req;
+      end
+      if (load && load_slot == INFLIGHT_W'(k)) begin
+        req_next[k] = req[k] & ~load_drop;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    req <= req_next;
+  end
+
   always_ff @(posedge clk) begin
     if (write) begin
-      req[write_slot]                    <= write_req;
       tclass[write_slot]                 <= write_class;
       cond_thin[write_slot]              <= write_cond_thin;
       many[write_slot]                   <= write_many;
@@ -81,9 +97,6 @@ module mcq_match_store
       thin[write_slot[COPY_W-1:0]]       <= write_thin;
       thin_many[write_slot[COPY_W-1:0]]  <= write_many_column;
       level_bits[write_slot[COPY_W-1:0]] <= write_level_bit;
-    end
-    if (load) begin
-      req[load_slot] <= req[load_slot] & ~load_drop;
     end
   end
 
