@@ -67,5 +67,8 @@ bind mcq_match_engine mcq_match_engine_chk #(
     .step_out_set        (step_out_set),
     .issue_uc_valid      (issue_uc_valid),
     .issue_mc_busy       (issue_mc_busy),
-    .start_proposal      (start_proposal)
+    .start_proposal      (start_proposal),
+    .state_in_flight     (u_state.in_flight),
+    .state_held          (u_state.held),
+    .state_held_firm     (u_state.held_firm)
 );
