@@ -607,6 +607,14 @@ module mcq_match_stage_formal
   slots_from_stages :
   assert property (@(posedge clk) !rst_n || slots_ok);
 
+  // The hold outputs and their valid bits leave from flops loaded with the
+  // next slot state, and equal the holds of the present state
+  holds_from_state :
+  assert property (@(posedge clk) !rst_n ||
+                   (snapshot.hold_valid == u_engine.u_state.in_flight &&
+                    snapshot.hold == u_engine.u_state.held &&
+                    snapshot.hold_firm == u_engine.u_state.held_firm));
+
   // Slot state: matches are requests of the copy, one to one, clear of the
   // claims, with the matched outputs those of the matches and claims, and
   // nothing before the early allocation and starter steps
