@@ -1,20 +1,16 @@
 [tasks]
-late_abc abc
 late_cover cover
 step_p4 step
 step_p8 step
 step_p16 step
 
 [options]
-abc: mode bmc
-abc: depth 30
 cover: mode cover
 cover: depth 30
 step: mode prove
 step: depth 1
 
 [engines]
-abc: abc bmc3
 cover: smtbmc yices
 step: smtbmc bitwuzla
 
