@@ -149,8 +149,15 @@ module mcq_match_state
   logic       [  INFLIGHT_W-1:0]                               spent_slot_next;
 
   // Outputs a slot has matched to one input, and those free to it
+  // A compare per output rather than a shift: Yosys's resource sharing pass
+  // tries the slots' shifts against each other by SAT, which at 16 ports ran
+  // for over half an hour.
   function automatic port_mask_t matched_row(logic valid, port_t dest);
-    return valid ? (port_mask_t'(1) << dest) : '0;
+    port_mask_t row;
+    for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+      row[j] = valid && dest == port_t'(j);
+    end
+    return row;
   endfunction
 
   function automatic port_mask_t free_row(logic input_matched, port_mask_t outputs_matched,
