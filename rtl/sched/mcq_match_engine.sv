@@ -121,6 +121,7 @@ module mcq_match_engine
 
   // Store reads
   logic       [MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] slot_req;
+  logic       [MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] slot_req_next;
   port_mask_t [       BANKS-1:0][  NUM_PORTS-1:0]                grant_req;
   port_mask_t [       BANKS-1:0][  NUM_PORTS-1:0][  LEVEL_W-1:0] grant_level_bit;
   logic       [       BANKS-1:0]                                 grant_copy;
@@ -134,7 +135,9 @@ module mcq_match_engine
   class_t     [MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] slot_class;
   logic       [MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] slot_many;
   logic       [MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] slot_dropped;
+  logic       [MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] slot_dropped_next;
   logic       [MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] slot_live_req;
+  logic       [MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] slot_live_req_next;
   class_t     [   NUM_PORTS-1:0][  NUM_PORTS-1:0]                issue_class;
 
   // State views and writes
@@ -186,14 +189,16 @@ module mcq_match_engine
   port_mask_t [   NUM_PORTS-1:0]                                 lane_ordinary_thin;
 
   // Late-fill unicast step
-  port_mask_t                                                    issue_out_matched;
+  logic       [   NUM_PORTS-1:0][  NUM_PORTS-1:0]                step_req;
+  port_mask_t                                                    step_start;
+  port_mask_t                                                    step_in_free;
+  port_mask_t                                                    step_out_free;
   logic       [   NUM_PORTS-1:0][  NUM_PORTS-1:0]                step_open;
   logic       [     SOURCES-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] late_source;
   port_mask_t                                                    step_in_set;
   port_t      [   NUM_PORTS-1:0]                                 step_in_dest;
   port_mask_t                                                    step_out_set;
-  port_mask_t                                                    build_uc_valid;
-  port_t      [   NUM_PORTS-1:0]                                 build_uc_dest;
+  logic       [   NUM_PORTS-1:0][  NUM_PORTS-1:0]                step_pair;
   logic       [MAX_INFLIGHT-1:0][  NUM_PORTS-1:0][NUM_PORTS-1:0] slot_hold;
 
   // Late fill request
@@ -349,6 +354,7 @@ module mcq_match_engine
       .write_many       (snap_many),
       .write_many_column(column_many),
       .req              (slot_req),
+      .req_next         (slot_req_next),
       .tclass           (slot_class),
       .cond_thin        (slot_cond_thin),
       .many             (slot_many),
@@ -422,11 +428,11 @@ module mcq_match_engine
       .issue_uc_valid      (issue_uc_valid),
       .issue_uc_dest       (issue_uc_dest),
       .issue_mc_busy       (issue_mc_busy),
-      .issue_out_matched   (issue_out_matched),
       .issue_mc_claim      (issue_mc_claim),
       .issue_mc_src        (issue_mc_src),
       .issue_mc_class      (issue_mc_class),
       .req                 (slot_live_req),
+      .req_next            (slot_live_req_next),
       .hold_valid          (snapshot.hold_valid),
       .hold                (slot_hold),
       .hold_firm           (snapshot.hold_firm),
@@ -443,6 +449,7 @@ module mcq_match_engine
 
   // A dropped conditional request holds nothing
   assign slot_live_req = slot_req & ~slot_dropped;
+  assign slot_live_req_next = slot_req_next & ~slot_dropped_next;
 
   // Claims that decide the conditional requests, and the conditional masks
   mcq_match_claims #(
@@ -469,6 +476,7 @@ module mcq_match_engine
       .lane_slot      (lane_slot),
       .lane_cond_block(lane_cond_block),
       .dropped        (slot_dropped),
+      .dropped_next   (slot_dropped_next),
       .late_source    (late_source),
       .recent_pair    (cond_recent)
   );
@@ -636,52 +644,72 @@ module mcq_match_engine
   assign mcast.late_in_free  = late_in_free;
   assign mcast.late_out_free = late_out_free;
 
+  // Inputs of the late-fill unicast step, registered in the late fill cycle.
+  // The store changes a slot's requests only at its snapshot and its
+  // completion load, so the copy taken a cycle early is exact. The free ports
+  // are those offered to the multicast late fill less the ones it took,
+  // which is the slot state of the issue build cycle.
+  always_ff @(posedge clk) begin
+    step_req <= slot_req[stage_number[OFFSET_LATE][INFLIGHT_W-1:0]];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_start    <= '1;
+      step_in_free  <= '0;
+      step_out_free <= '0;
+    end else begin
+      for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+        step_start[j] <= j >= 32'(stage_number[OFFSET_LATE][PORT_W-1:0]);
+      end
+      step_in_free  <= stage_valid[OFFSET_LATE] ? late_in_free & ~mcast.late_in_busy : '0;
+      step_out_free <= stage_valid[OFFSET_LATE] ? late_out_free & ~mcast.late_out_claim : '0;
+    end
+  end
+
   // Late-fill unicast step over the requests still kept and open in the late
   // lane, on the ports left free by the multicast late fill. Only conditional
   // requests unmasked after the load can be open with both ends free here.
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_step
     for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
-      assign step_open[i][j] = slot_req[stage_number[OFFSET_BUILD][INFLIGHT_W-1:0]][i][j] &&
-          !lane_closed[LATE_LANE][j][i];
+      assign step_open[i][j] = step_req[i][j] && !lane_closed[LATE_LANE][j][i];
     end
   end
 
   mcq_match_late #(
       .SOURCES(SOURCES)
   ) u_late (
-      .active   (stage_valid[OFFSET_BUILD]),
-      .start    (stage_number[OFFSET_BUILD][PORT_W-1:0]),
-      .open_pair(step_open),
-      .source   (late_source),
-      .in_free  (~(issue_uc_valid | issue_mc_busy)),
-      .out_free (~issue_out_matched),
-      .in_set   (step_in_set),
-      .in_dest  (step_in_dest),
-      .out_set  (step_out_set)
+      .start_mask(step_start),
+      .open_pair (step_open),
+      .source    (late_source),
+      .in_free   (step_in_free),
+      .out_free  (step_out_free),
+      .in_set    (step_in_set),
+      .in_dest   (step_in_dest),
+      .out_set   (step_out_set),
+      .pair      (step_pair)
   );
-
-  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_build
-    assign build_uc_valid[i] = issue_uc_valid[i] | step_in_set[i];
-    assign build_uc_dest[i]  = step_in_set[i] ? step_in_dest[i] : issue_uc_dest[i];
-  end
 
   // Issue, on plane A for even matching numbers
   mcq_match_issue u_issue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .build      (stage_valid[OFFSET_BUILD]),
-      .build_plane(stage_number[OFFSET_BUILD][0]),
-      .uc_valid   (build_uc_valid),
-      .uc_dest    (build_uc_dest),
-      .mc_busy    (issue_mc_busy),
-      .mc_claim   (issue_mc_claim),
-      .mc_src     (issue_mc_src),
-      .mc_class   (issue_mc_class),
-      .req_class  (issue_class),
-      .issue_valid(issue.valid),
-      .issue_plane(issue.plane),
-      .by_output  (issue.by_output),
-      .by_input   (issue.by_input)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .build       (stage_valid[OFFSET_BUILD]),
+      .build_plane (stage_number[OFFSET_BUILD][0]),
+      .uc_valid    (issue_uc_valid),
+      .uc_dest     (issue_uc_dest),
+      .step_in_set (step_in_set),
+      .step_in_dest(step_in_dest),
+      .step_pair   (step_pair),
+      .mc_busy     (issue_mc_busy),
+      .mc_claim    (issue_mc_claim),
+      .mc_src      (issue_mc_src),
+      .mc_class    (issue_mc_class),
+      .req_class   (issue_class),
+      .issue_valid (issue.valid),
+      .issue_plane (issue.plane),
+      .by_output   (issue.by_output),
+      .by_input    (issue.by_input)
   );
 
 endmodule

@@ -79,7 +79,14 @@ module mcq_match_engine_chk
     input port_mask_t                                   step_in_set,
     input port_t      [  NUM_PORTS-1:0]                 step_in_dest,
     input port_mask_t                                   step_out_set,
-    input port_mask_t [  NUM_PORTS-1:0]                 start_proposal
+    input port_mask_t                                   issue_uc_valid,
+    input port_mask_t                                   issue_mc_busy,
+    input port_mask_t [  NUM_PORTS-1:0]                 start_proposal,
+
+    // Holds of the present slot state
+    input logic [MAX_INFLIGHT-1:0]                               state_in_flight,
+    input logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] state_held,
+    input logic [MAX_INFLIGHT-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] state_held_firm
 );
 
   // Assertions armed after reset
@@ -505,6 +512,12 @@ module mcq_match_engine_chk
   ))
   else $error("mcq_match_engine: the late-fill unicast step shares a port");
 
+  // The issue build merges the step's pairs with the slot's matches by OR
+  late_step_free_inputs :
+  assert property (@(posedge clk) disable iff (!armed)
+    (step_in_set & (issue_uc_valid | issue_mc_busy)) == '0)
+  else $error("mcq_match_engine: the late-fill unicast step took a matched input");
+
   // Cases for the coverage count: a conditional pair issued, one withdrawn
   // with both ends free, and the late-fill unicast step in use
   logic cond_issued;
@@ -727,6 +740,13 @@ module mcq_match_engine_chk
   hold_class_kept :
   assert property (@(posedge clk) disable iff (!armed) hold_classes)
   else $error("mcq_match_engine: hold_class differs from the snapshot");
+
+  // The hold outputs are loaded from the next slot state, so in every cycle
+  // they must equal the holds of the present one
+  holds_registered :
+  assert property (@(posedge clk) disable iff (!armed)
+    hold_valid == state_in_flight && hold == state_held && hold_firm == state_held_firm)
+  else $error("mcq_match_engine: hold outputs differ from the holds of the slot state");
 
   // Multicast replies: an input is busy exactly when it claims, all claims
   // of one input carry one class, and late claims take free ports only
