@@ -68,3 +68,32 @@ formal:
 	  grep -qs "^PASS" $(BUILD)/formal/$$proof.result || status=1; \
 	done; \
 	exit $$status
+
+# Cycle-exact miter of the match engine against the engine of an earlier
+# revision, at 4 ports. It compares two revisions, so it is not part of make
+# formal. The induction proves every net of the same name equal (Yosys
+# equiv_induct), and the bounded run checks the outputs from reset.
+EQUIV_REFERENCE ?= 79063e1
+EQUIV_TIMEOUT ?= 2400
+EQUIV_DIR = $(BUILD)/formal/equiv_engine
+
+.PHONY: formal-equiv-engine
+formal-equiv-engine:
+	@formal/equiv/reference.sh $(EQUIV_REFERENCE) $(CURDIR)/$(EQUIV_DIR)
+	@cp formal/equiv/equiv.sby $(EQUIV_DIR)/
+	@start=$$(date +%s); \
+	if ( cd $(EQUIV_DIR) && timeout --kill-after=10 $(EQUIV_TIMEOUT) \
+	  yosys -q -l induct.log -s $(CURDIR)/formal/equiv/induct.ys > /dev/null 2>&1 ); then \
+	  echo "PASS equiv_engine_induct against $(EQUIV_REFERENCE) $$(( $$(date +%s) - start ))s"; \
+	else \
+	  echo "FAIL equiv_engine_induct against $(EQUIV_REFERENCE), log in $(EQUIV_DIR)/induct.log"; exit 1; \
+	fi
+	@start=$$(date +%s); \
+	( cd $(EQUIV_DIR) && TMPDIR=/tmp TERM=xterm timeout --kill-after=10 $(EQUIV_TIMEOUT) \
+	  sby -f -d bmc equiv.sby bmc ) > $(EQUIV_DIR)/bmc.log 2>&1 || true; \
+	if grep -q "DONE (PASS" $(EQUIV_DIR)/bmc.log; then \
+	  echo "PASS equiv_engine_bmc against $(EQUIV_REFERENCE) $$(( $$(date +%s) - start ))s"; \
+	else \
+	  grep -E "summary|Assert failed|ERROR" $(EQUIV_DIR)/bmc.log | tail -8; \
+	  echo "FAIL equiv_engine_bmc against $(EQUIV_REFERENCE), log in $(EQUIV_DIR)/bmc.log"; exit 1; \
+	fi

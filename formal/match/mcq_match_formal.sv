@@ -672,7 +672,8 @@ module mcq_match_formal
   assert property (@(posedge clk) !rst_n || stages_timed);
 
   slots_from_stages :
-  assert property (@(posedge clk) !rst_n || snapshot.hold_valid == stage_slots);
+  assert property (@(posedge clk) !rst_n ||
+    (snapshot.hold_valid == stage_slots && u_engine.u_state.in_flight == stage_slots));
 
   // The watched snapshot is the one stored in its slot, a unicast match is
   // a request of its slot, and the issue shows the matches of the slot in

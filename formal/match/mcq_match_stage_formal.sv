@@ -595,7 +595,8 @@ module mcq_match_stage_formal
     end
     slots_ok = 1'b1;
     for (int unsigned k = 0; k < MAX_INFLIGHT; k++) begin
-      if (snapshot.hold_valid[k] != (copy_valid[k] && slot_t'(k) != number)) begin
+      if (snapshot.hold_valid[k] != (copy_valid[k] && slot_t'(k) != number) ||
+          u_engine.u_state.in_flight[k] != snapshot.hold_valid[k]) begin
         slots_ok = 1'b0;
       end
     end
@@ -1150,6 +1151,12 @@ module mcq_match_stage_formal
 
   holds_as_specified :
   assert property (@(posedge clk) !rst_n || holds_ok);
+
+  // The hold outputs leave from flops loaded from the next slot state, and
+  // the live masks read the holds of the present state
+  holds_registered :
+  assert property (@(posedge clk) !rst_n ||
+    (u_engine.u_state.held == snapshot.hold && u_engine.u_state.held_firm == snapshot.hold_firm));
 
   issue_records_kept :
   assert property (@(posedge clk) !rst_n || records_ok);
