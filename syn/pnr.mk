@@ -18,18 +18,19 @@ pnr_ports = $(if $(filter $(1),$(PNR_FULL_UNITS)),32,$(PNR_REDUCED_PORTS))
 .PHONY: pnr pnr-report
 
 # Memory of one layout in GB, which make pnr reserves while the unit runs.
-# Detailed routing sets the peak. Measured: the ingress port peaked at
-# 2.9 GB, the match engine reached 5.7 GB and the multicast scheduler 7.7 GB
-# before they were stopped, and the register block 9.0 GB. The crossbar was
-# killed at 11.4 GB in its first routing iteration. The others are guesses
-# from their cell counts, not measurements.
+# Detailed routing sets the peak. Measured: admission peaked at 2.4 GB, the
+# ingress port at 2.9 GB and the egress scheduler at 3.6 GB. The match engine
+# reached 5.7 GB and the multicast scheduler 7.7 GB before they were
+# stopped, and the register block 9.0 GB. The crossbar was killed at 11.4 GB
+# in its first routing iteration. The input buffer, output queue and request
+# aggregation are guesses from their cell counts, not measurements.
 PNR_MEMORY_mcq_ingress_buffer := 20
 PNR_MEMORY_mcq_output_queue := 16
 PNR_MEMORY_mcq_crossbar := 16
 PNR_MEMORY_mcq_csr := 12
 PNR_MEMORY_mcq_mcast_sched := 10
 PNR_MEMORY_mcq_request_agg := 10
-PNR_MEMORY_mcq_match_engine := 8
+PNR_MEMORY_mcq_match_engine := 9
 PNR_MEMORY_mcq_ingress_port := 4
 PNR_MEMORY_mcq_admission := 4
 PNR_MEMORY_mcq_egress_sched := 4

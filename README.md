@@ -180,7 +180,7 @@ Registered outputs drive their pins without a port buffer.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `mcq_ingress_port` | 32 | 7,005 | +19.5 ps | +10.2 ps | +85.2 ps | +7.7 ps | 0 | 0 | pass |
 | `mcq_admission` | 32 | 4,950 | +18.7 ps | +21.0 ps | +88.2 ps | +8.6 ps | 0 | 0 | pass (at 25 % utilization; 2 DRC violations left at 30 %) |
-| `mcq_egress_sched` | 32 | 10,284 | +22.2 ps | +18.6 ps | +89.9 ps | +7.4 ps | 0 | 0 | pass |
+| `mcq_egress_sched` | 32 | 10,296 | +21.9 ps | +18.6 ps | +89.8 ps | +6.1 ps | 0 | 0 | pass |
 | `mcq_crossbar` | 4 | | +16.3 ps after global routing | | | | | | not routed: detailed routing ran out of memory at 11.4 GB |
 | `mcq_mcast_sched` | 4 | | +14.7 ps after global routing | +10.7 ps | | | 1,158 left | | stopped in detailed routing at 7.7 GB |
 | `mcq_match_engine` | 4 | | −250.0 ps after global routing | | | | | | fails setup on `hold` (RTL) |
@@ -189,8 +189,10 @@ Registered outputs drive their pins without a port buffer.
 The input buffer and request aggregation at 4 ports and the output queue at
 32 ports have not been laid out, and neither has the top, so nothing places
 the reset register of each unit beside it or times the wire from the reset
-synchronizer to those registers. The egress scheduler row is from an earlier
-release's RTL, which this release does not change.
+synchronizer to those registers. The first three rows were laid out on this
+RTL and the current flow, with the sign-off step that also checks the clock
+and that every port but `clk` has a minimum and a maximum delay. The other
+rows come from runs before that step and were not rerun.
 
 The gate-level test (`make gate-sim`) ran the synthesized 4-port top of the
 current RTL (650,360 cells, 84,441 flops) in Icarus Verilog from unknown
@@ -271,7 +273,7 @@ unchanged and in order. `make gate-rtl` runs the same bench on the RTL.
   memory with 1,158 violations left (+14.7 ps after global routing). The
   input buffer and request aggregation at 4 ports and the output queue have
   not been laid out. Hold slack at the fast corner is thin
-  (+7.4 to +8.6 ps) on inputs that may change at the clock edge. The macros
+  (+6.1 to +8.6 ps) on inputs that may change at the clock edge. The macros
   have one Liberty file, so the fast corner times them at the slow corner's
   speed.
 - Register timing (`doc/interface.rst`, Register timing) is checked at the
