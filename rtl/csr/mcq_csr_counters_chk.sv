@@ -33,10 +33,24 @@ module mcq_csr_counters_chk
 
   localparam int unsigned GROUPS = NUM_CLASSES + 1;
 
+  // Cycles since the last reset cycle, saturating past the gap. A reset
+  // empties the flush pipeline and the accumulators, so a take before it
+  // does not count against the spacing of a take after it.
+  logic [$clog2(APB_GAP+2)-1:0] run_length;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_length <= '0;
+    end else if (32'(run_length) <= APB_GAP) begin
+      run_length <= run_length + 1'b1;
+    end
+  end
+
   // The accumulator sizing counts on this spacing of APB flushes
   for (genvar gap = 1; gap <= APB_GAP; gap++) begin : g_gap
     apb_flushes_spaced :
-    assert property (@(posedge clk) disable iff (!armed) apb_take |-> !$past(apb_take, gap))
+    assert property (@(posedge clk) disable iff (!armed)
+        apb_take && 32'(run_length) >= gap |-> !$past(apb_take, gap))
     else $error("mcq_csr_counters: APB flushes %0d cycles apart", gap);
   end
 
