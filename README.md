@@ -166,7 +166,7 @@ not change, measured on the previous release.
 | `mcq_crossbar` | +1530 ps (multiplexers timed as a Liberty model; RTL unchanged) | 1,807,672 | 34,826 | 0 |
 | `mcq_output_queue` | +967 ps (RTL unchanged) | 49,127 | 7,238 | 12 |
 | `mcq_egress_sched` | +809 ps (RTL unchanged) | 7,729 | 1,248 | 0 |
-| `mcq_csr` | +727 ps (45 pins over the slew limit) | 164,493 | 29,817 | 18 |
+| `mcq_csr` | +709.8 ps (46 pins over the slew limit) | 163,323 | 29,817 | 18 |
 
 `make flops-ingress` counts 28,647 flops per input buffer before
 optimization, against the architecture's budget of about 8,000.
@@ -183,13 +183,17 @@ Registered outputs drive their pins without a port buffer.
 | `mcq_crossbar` | 4 | | +16.3 ps after global routing | | | | | | not routed: detailed routing ran out of memory at 11.4 GB |
 | `mcq_mcast_sched` | 4 | | +14.7 ps after global routing | +10.7 ps | | | 1,158 left | | stopped in detailed routing at 7.7 GB |
 | `mcq_match_engine` | 4 | | −250.0 ps after global routing | | | | | | fails setup on `hold` (RTL) |
-| `mcq_csr` | 4 | | −304.5 ps after global routing | | | | | | fails setup on `pready` and `pslverr` (RTL); detailed routing stopped at 9.0 GB |
+| `mcq_csr` | 4 | | +3.7 ps after global routing | +9.3 ps (BC) after global routing | | | | | not routed: detailed routing was killed for lack of memory in its first iteration |
 
 The input buffer and request aggregation at 4 ports and the output queue at
 32 ports have not been laid out, and neither has the top, so nothing places
 the reset register of each unit beside it or times the wire from the reset
-synchronizer to those registers. The egress scheduler row is from an earlier
+synchronizer to those registers, or to the register block's
+`csr_next_rst_n`, which is the synchronizer output itself. The egress scheduler row is from an earlier
 release's RTL, which this release does not change.
+The register block's row is from the steps of `make pnr-mcq_csr` run in two
+parts, up to global routing and then the rest, so that the first part could
+start in a smaller memory reservation.
 
 The gate-level test (`make gate-sim`) ran the synthesized 4-port top of the
 current RTL (650,360 cells, 84,441 flops) in Icarus Verilog from unknown
@@ -261,10 +265,10 @@ unchanged and in order. `make gate-rtl` runs the same bench on the RTL.
   because the engine bench writes no coverage data.
 - Layout (`make pnr`): the ingress port, admission and the egress
   scheduler pass at 32 ports. At 4 ports the match engine fails setup on its
-  `hold` outputs (above), the register block by 304.5 ps after global
-  routing on `pready` and `pslverr`, which AND the reset input into a
-  registered output (its detailed routing was stopped at 9.0 GB, to leave
-  the memory to a CI run), the
+  `hold` outputs (above), the register block meets timing after global
+  routing (+3.7 ps setup on the registered `cfg_glb`, so little margin for
+  the routed parasitics) but its detailed routing was killed for lack of
+  memory in its first iteration, the
   crossbar's detailed routing ran out of memory after a clean global route
   (+16.3 ps, three attempts), and the multicast scheduler's was stopped for
   memory with 1,158 violations left (+14.7 ps after global routing). The
