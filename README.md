@@ -161,7 +161,7 @@ not change, measured on the previous release.
 | `mcq_admission` | +825 ps | 3,623 | 384 | 0 |
 | `mcq_ingress_buffer` | +260.4 ps (133 pins over the slew limit, 33 over the capacitance limit) | 263,779 | 28,608 | 83 |
 | `mcq_request_agg` | +288.0 ps (rows timed as Liberty models) | 1,702,498 | 91,267 | 0 |
-| `mcq_match_engine` | −1,339.2 ps (missed; at commit c507038, before the change to pending holds) | 1,439,613 | 130,463 | 0 |
+| `mcq_match_engine` | −49.0 ps (missed; store, claims, iteration, completion and starter blocks timed as Liberty models) | 1,608,899 | 148,991 | 0 |
 | `mcq_mcast_sched` | +263.2 ps (heads and grants timed as Liberty models; 22 pins over the slew limit and 9 over the capacitance limit) | 826,683 | 54,710 | 0 |
 | `mcq_crossbar` | +1530 ps (multiplexers timed as a Liberty model; RTL unchanged) | 1,807,672 | 34,826 | 0 |
 | `mcq_output_queue` | +967 ps (RTL unchanged) | 49,127 | 7,238 | 12 |
@@ -215,12 +215,11 @@ unchanged and in order. `make gate-rtl` runs the same bench on the RTL.
   cells
   (`doc/design_review.rst`, after row 36); counting up to three was not
   tried. On 32 ports the diagonal pattern with 50 % multicast cells delivers every copy after the drain but only 92.2 % of a 0.95 load by the end of a 2,000-slot window (`perf_tput_diagonal_mc50_short`), and the same mix on 8 ports (`perf_tput_diagonal_mc50_p8`) delivers 93.0 % after the drain and 92.7 % by the window end.
-- The match engine misses 2.353 ns at 32 ports by 1,339.2 ps in unit
-  synthesis (at commit c507038). Every failing path runs through the
-  late-fill unicast step in the issue build cycle; `syn/README.rst` names
-  three RTL changes that would shorten it, none of them made. This release
-  also ends a pending hold early, which adds a slot compare to the `hold`
-  outputs, and was not synthesized. In layout at 4 ports the `hold` and
+- The match engine misses 2.353 ns at 32 ports by 49.0 ps in unit
+  synthesis (`make synth-mcq_match_engine`, with the registered holds). The
+  late-fill unicast step is off the worst path, which now runs from the slot
+  state through the accept step of an iteration bank into the next slot
+  state that the registered holds decode (`syn/README.rst`). In layout at 4 ports the `hold` and
   `hold_firm` outputs, which the boundary constraints take as registered,
   fail setup by 250 ps because they are decoded from the slot state.
 - The input buffer has 28,647 flops per input (`make flops-ingress`), 3.6
