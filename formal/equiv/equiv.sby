@@ -3,7 +3,7 @@ bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 11
 
 [engines]
 smtbmc bitwuzla

@@ -182,7 +182,7 @@ Registered outputs drive their pins without a port buffer.
 | `mcq_egress_sched` | 32 | 10,284 | +22.2 ps | +18.6 ps | +89.9 ps | +7.4 ps | 0 | 0 | pass |
 | `mcq_crossbar` | 4 | | +16.3 ps after global routing | | | | | | not routed: detailed routing ran out of memory at 11.4 GB |
 | `mcq_mcast_sched` | 4 | | +14.7 ps after global routing | +10.7 ps | | | 1,158 left | | stopped in detailed routing at 7.7 GB |
-| `mcq_match_engine` | 4 | | −250.0 ps after global routing | | | | | | fails setup on `hold` (RTL) |
+| `mcq_match_engine` | 4 | 29,165 after synthesis | −4.94 ps after global routing | none below 0 after global routing | | +18.7 ps after global routing | | | not routed: detailed routing killed for memory at 7.3 GB, second detailed routing not finished; fails on registered outputs, worst `hold_class` (RTL at commit 90d5748) |
 | `mcq_csr` | 4 | | −304.5 ps after global routing | | | | | | fails setup on `pready` and `pslverr` (RTL); detailed routing stopped at 9.0 GB |
 
 The input buffer and request aggregation at 4 ports and the output queue at
@@ -219,10 +219,10 @@ unchanged and in order. `make gate-rtl` runs the same bench on the RTL.
   synthesis (at commit c507038). Every failing path runs through the
   late-fill unicast step in the issue build cycle; `syn/README.rst` names
   three RTL changes that would shorten it, none of them made. This release
-  also ends a pending hold early, which adds a slot compare to the `hold`
-  outputs, and was not synthesized. In layout at 4 ports the `hold` and
-  `hold_firm` outputs, which the boundary constraints take as registered,
-  fail setup by 250 ps because they are decoded from the slot state.
+  also ends a pending hold early, and registers the `hold`, `hold_firm` and
+  `hold_valid` outputs from the next slot state, which adds 16,392 flops at
+  32 ports and puts the next-state logic ahead of the hold flops. Neither
+  was synthesized at 32 ports.
 - The input buffer has 28,647 flops per input (`make flops-ingress`), 3.6
   times the architecture's budget; 4,638 of them are the order unit's
   conditional groups. Its synthesis and that of the multicast scheduler leave
@@ -260,8 +260,17 @@ unchanged and in order. `make gate-rtl` runs the same bench on the RTL.
   engine's checker counts its covers only from the 8-port top-level runs,
   because the engine bench writes no coverage data.
 - Layout (`make pnr`): the ingress port, admission and the egress
-  scheduler pass at 32 ports. At 4 ports the match engine fails setup on its
-  `hold` outputs (above), the register block by 304.5 ps after global
+  scheduler pass at 32 ports. At 4 ports the match engine (commit 90d5748,
+  with registered holds) has −4.94 ps after global routing, on 114
+  endpoints at the slow corner. Every failing endpoint is a registered
+  output: with placement parasitics 108 of 125 are `hold_class`, whose flop
+  also drives the engine's own claim and issue logic, and the rest miss by
+  less than 1 ps. Its detailed routing was killed for memory at 7.3 GB
+  while two other layouts were routing, and a second run from the global
+  routing database had not finished, so it has no routed result.
+  Synthesis merged six of the eight `hold_valid` port flops with their
+  internal twins, and would merge a port copy of the class flops the same
+  way. The register block by 304.5 ps after global
   routing on `pready` and `pslverr`, which AND the reset input into a
   registered output (its detailed routing was stopped at 9.0 GB, to leave
   the memory to a CI run), the
