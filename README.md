@@ -183,7 +183,7 @@ Registered outputs drive their pins without a port buffer.
 | `mcq_egress_sched` | 32 | 10,296 | +21.9 ps | +18.6 ps | +89.8 ps | +6.1 ps | 0 | 0 | pass |
 | `mcq_crossbar` | 4 | | +16.3 ps after global routing | | | | | | not routed: detailed routing ran out of memory at 11.4 GB |
 | `mcq_mcast_sched` | 4 | | +14.7 ps after global routing | +10.7 ps | | | 1,158 left | | stopped in detailed routing at 7.7 GB |
-| `mcq_match_engine` | 4 | | −250.0 ps after global routing | | | | | | fails setup on `hold` (RTL) |
+| `mcq_match_engine` | 4 | 29,165 after synthesis | −4.94 ps after global routing | none below 0 after global routing | | +18.7 ps after global routing | | | not routed: detailed routing killed for memory at 7.3 GB, second detailed routing not finished; fails on registered outputs, worst `hold_class` (RTL at commit 90d5748) |
 | `mcq_csr` | 4 | | +3.7 ps after global routing | +9.3 ps (BC) after global routing | | | | | not routed: detailed routing was killed for lack of memory in its first iteration |
 
 The input buffer and request aggregation at 4 ports and the output queue at
@@ -224,9 +224,7 @@ unchanged and in order. `make gate-rtl` runs the same bench on the RTL.
   synthesis (`make synth-mcq_match_engine`, with the registered holds). The
   late-fill unicast step is off the worst path, which now runs from the slot
   state through the accept step of an iteration bank into the next slot
-  state that the registered holds decode (`syn/README.rst`). In layout at 4 ports the `hold` and
-  `hold_firm` outputs, which the boundary constraints take as registered,
-  fail setup by 250 ps because they are decoded from the slot state.
+  state that the registered holds decode (`syn/README.rst`).
 - The input buffer has 28,647 flops per input (`make flops-ingress`), 3.6
   times the architecture's budget; 4,638 of them are the order unit's
   conditional groups. Its synthesis and that of the multicast scheduler leave
@@ -264,11 +262,16 @@ unchanged and in order. `make gate-rtl` runs the same bench on the RTL.
   engine's checker counts its covers only from the 8-port top-level runs,
   because the engine bench writes no coverage data.
 - Layout (`make pnr`): the ingress port, admission and the egress
-  scheduler pass at 32 ports. At 4 ports the match engine fails setup on its
-  `hold` outputs (above), the register block meets timing after global
+  scheduler pass at 32 ports. At 4 ports the match engine (commit 90d5748,
+  with registered holds) has −4.94 ps after global routing, on 114
+  endpoints at the slow corner. Every failing endpoint is a registered
+  output: with placement parasitics 108 of 125 are `hold_class`, whose flop
+  also drives the engine's own claim and issue logic, and the rest miss by
+  less than 1 ps. Synthesis merged six of the eight `hold_valid` port flops
+  with their internal twins, and would merge a port copy of the class flops
+  the same way. The register block meets timing after global
   routing (+3.7 ps setup on the registered `cfg_glb`, so little margin for
-  the routed parasitics) but its detailed routing was killed for lack of
-  memory in its first iteration, the
+  the routed parasitics), the
   crossbar's detailed routing ran out of memory after a clean global route
   (+16.3 ps, three attempts), and the multicast scheduler's was stopped for
   memory with 1,158 violations left (+14.7 ps after global routing). The
