@@ -46,6 +46,13 @@ PNR_CORE_mcq_crossbar = 2 2 158 158
 ifeq ($(PNR_UNIT),mcq_crossbar)
 export PRE_IO_PLACEMENT_TCL = $(PNR_REPO)/syn/pnr/crossbar_pins.tcl
 endif
+# The crossbar's 160 um die holds 2.5 million V1 cuts of the platform's rail
+# connection, which the detailed router could not keep in memory, so its
+# rails are joined every 0.54 um instead (syn/pnr/pdn.tcl)
+PNR_PDN_mcq_crossbar = $(PNR_REPO)/syn/pnr/pdn.tcl
+ifneq ($(PNR_PDN_$(PNR_UNIT)),)
+export PDN_TCL = $(PNR_PDN_$(PNR_UNIT))
+endif
 ifneq ($(PNR_DIE_$(PNR_UNIT)),)
 export DIE_AREA = $(PNR_DIE_$(PNR_UNIT))
 export CORE_AREA = $(PNR_CORE_$(PNR_UNIT))
