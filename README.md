@@ -181,7 +181,7 @@ Registered outputs drive their pins without a port buffer.
 | `mcq_admission` | 32 | 4,950 | +18.7 ps | +21.0 ps | +88.2 ps | +8.6 ps | 0 | 0 | pass (at 25 % utilization; 2 DRC violations left at 30 %) |
 | `mcq_egress_sched` | 32 | 10,284 | +22.2 ps | +18.6 ps | +89.9 ps | +7.4 ps | 0 | 0 | pass |
 | `mcq_crossbar` | 4 | | +16.3 ps after global routing | | | | | | not routed: detailed routing ran out of memory at 11.4 GB |
-| `mcq_mcast_sched` | 4 | | +14.7 ps after global routing | +10.7 ps | | | 1,158 left | | stopped in detailed routing at 7.7 GB |
+| `mcq_mcast_sched` | 4 | 24,054 | +16.5 ps | +15.8 ps | +88.3 ps | +7.4 ps | 0 | 0 | pass |
 | `mcq_match_engine` | 4 | | −250.0 ps after global routing | | | | | | fails setup on `hold` (RTL) |
 | `mcq_csr` | 4 | | −304.5 ps after global routing | | | | | | fails setup on `pready` and `pslverr` (RTL); detailed routing stopped at 9.0 GB |
 
@@ -266,8 +266,7 @@ unchanged and in order. `make gate-rtl` runs the same bench on the RTL.
   registered output (its detailed routing was stopped at 9.0 GB, to leave
   the memory to a CI run), the
   crossbar's detailed routing ran out of memory after a clean global route
-  (+16.3 ps, three attempts), and the multicast scheduler's was stopped for
-  memory with 1,158 violations left (+14.7 ps after global routing). The
+  (+16.3 ps, three attempts). The multicast scheduler passes at 4 ports. The
   input buffer and request aggregation at 4 ports and the output queue have
   not been laid out. Hold slack at the fast corner is thin
   (+7.4 to +8.6 ps) on inputs that may change at the clock edge. The macros
