@@ -182,7 +182,7 @@ Registered outputs drive their pins without a port buffer.
 | `mcq_admission` | 32 | 4,950 | +18.7 ps | +21.0 ps | +88.2 ps | +8.6 ps | 0 | 0 | pass (at 25 % utilization; 2 DRC violations left at 30 %) |
 | `mcq_egress_sched` | 32 | 10,296 | +21.9 ps | +18.6 ps | +89.8 ps | +6.1 ps | 0 | 0 | pass |
 | `mcq_crossbar` | 4 | | +16.3 ps after global routing | | | | | | not routed: detailed routing ran out of memory at 11.4 GB |
-| `mcq_mcast_sched` | 4 | | +14.7 ps after global routing | +10.7 ps | | | 1,158 left | | stopped in detailed routing at 7.7 GB |
+| `mcq_mcast_sched` | 4 | 24,054 | +16.5 ps | +15.8 ps | +88.3 ps | +7.4 ps | 0 | 0 | pass |
 | `mcq_match_engine` | 4 | 29,165 after synthesis | −4.94 ps after global routing | none below 0 after global routing | | +18.7 ps after global routing | | | not routed: detailed routing killed for memory at 7.3 GB, second detailed routing not finished; fails on registered outputs, worst `hold_class` (RTL at commit 90d5748) |
 | `mcq_csr` | 4 | | +3.7 ps after global routing | +9.3 ps (BC) after global routing | | | | | not routed: detailed routing was killed for lack of memory in its first iteration |
 
@@ -273,8 +273,7 @@ unchanged and in order. `make gate-rtl` runs the same bench on the RTL.
   routing (+3.7 ps setup on the registered `cfg_glb`, so little margin for
   the routed parasitics), the
   crossbar's detailed routing ran out of memory after a clean global route
-  (+16.3 ps, three attempts), and the multicast scheduler's was stopped for
-  memory with 1,158 violations left (+14.7 ps after global routing). The
+  (+16.3 ps, three attempts). The multicast scheduler passes at 4 ports. The
   input buffer and request aggregation at 4 ports and the output queue have
   not been laid out. Hold slack at the fast corner is thin
   (+6.1 to +8.6 ps) on inputs that may change at the clock edge. The macros
