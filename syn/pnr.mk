@@ -3,9 +3,9 @@
 # every unit of PNR_UNITS in parallel, runs the gate-level test and prints the
 # report of syn/pnr_report.py, and make pnr-<unit> lays out one unit.
 
-PNR_FULL_UNITS := mcq_ingress_port mcq_admission mcq_egress_sched mcq_output_queue
+PNR_FULL_UNITS := mcq_ingress_port mcq_admission mcq_egress_sched
 PNR_REDUCED_UNITS := mcq_ingress_buffer mcq_request_agg mcq_match_engine \
-	mcq_mcast_sched mcq_crossbar mcq_csr
+	mcq_mcast_sched mcq_crossbar mcq_csr mcq_output_queue
 PNR_ALL_UNITS := $(PNR_FULL_UNITS) $(PNR_REDUCED_UNITS)
 PNR_UNITS ?= $(PNR_ALL_UNITS)
 PNR_DIR := $(BUILD)/pnr
@@ -96,7 +96,8 @@ endef
 
 define pnr_unit_rule
 $(PNR_DIR)/$(1).done: $(call synth_unit_files,$(1)) syn/pnr/config.mk syn/pnr/constraint.sdc \
-		syn/pnr/reset_exclude.tcl syn/pnr/reset_include.tcl syn/pnr/crossbar_pins.tcl
+		syn/pnr/reset_exclude.tcl syn/pnr/reset_include.tcl syn/pnr/crossbar_pins.tcl \
+		syn/pnr/pdn.tcl
 	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr: FLOW_HOME is not set"; exit 1; }
 	rm -rf $(PNR_DIR)/$(1) $$@ $(PNR_DIR)/$(1).failed
 	mkdir -p $(PNR_DIR)/$(1)

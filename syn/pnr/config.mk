@@ -8,7 +8,8 @@ export DESIGN_NICKNAME = $(PNR_UNIT)
 # Same sources as unit synthesis: every RTL file but checkers and the top
 export VERILOG_FILES = $(filter-out %_chk.sv %_bind.sv %/rtl/top/mcq_top.sv, \
 	$(sort $(wildcard $(PNR_REPO)/rtl/*/*.sv))) $(PNR_REPO)/syn/$(PNR_UNIT)_syn.sv
-export VERILOG_DEFINES = -D MCQ_NUM_PORTS=$(PNR_PORTS) -D MCQ_ASAP7_MACROS
+export VERILOG_DEFINES = -D MCQ_NUM_PORTS=$(PNR_PORTS) -D MCQ_ASAP7_MACROS \
+	$(addprefix -D ,$(PNR_SIZE_$(PNR_UNIT)))
 export SYNTH_HDL_FRONTEND = slang
 # The 32-port scheduler loops unroll past slang's default limit
 export SYNTH_SLANG_ARGS = --unroll-limit=200000
@@ -30,6 +31,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# The two buffers at reduced size besides the port count: a 128-bit beat,
+# and the input buffer with 256 cells. Every queue, pointer, counter and ECC
+# structure stays, with narrower data and fewer addresses.
+PNR_SIZE_mcq_ingress_buffer = MCQ_DATA_W=128 MCQ_IB_CELLS=256
+PNR_SIZE_mcq_output_queue = MCQ_DATA_W=128
+
 # Units bounded by their pins: the ingress port has two beat buses, and the
 # crossbar two planes of beats in and out at every port
 PNR_UTILIZATION_mcq_ingress_port = 30
@@ -46,12 +53,14 @@ PNR_CORE_mcq_crossbar = 2 2 158 158
 ifeq ($(PNR_UNIT),mcq_crossbar)
 export PRE_IO_PLACEMENT_TCL = $(PNR_REPO)/syn/pnr/crossbar_pins.tcl
 endif
-# The crossbar's 160 um die holds 2.5 million V1 cuts of the platform's rail
-# connection, which the detailed router could not keep in memory, so its
-# rails are joined every 0.54 um instead (syn/pnr/pdn.tcl)
-PNR_PDN_mcq_crossbar = $(PNR_REPO)/syn/pnr/pdn.tcl
-ifneq ($(PNR_PDN_$(PNR_UNIT)),)
-export PDN_TCL = $(PNR_PDN_$(PNR_UNIT))
+# The V1 cuts of the platform's rail connection, one at every track, set most
+# of the detailed router's memory on the larger dies (2.5 million on the
+# crossbar's 160 um die), so the rails of those units are joined every
+# 0.54 um instead (syn/pnr/pdn.tcl)
+PNR_SPARSE_RAILS = mcq_crossbar mcq_request_agg mcq_csr mcq_match_engine \
+	mcq_ingress_buffer mcq_output_queue
+ifneq ($(filter $(PNR_UNIT),$(PNR_SPARSE_RAILS)),)
+export PDN_TCL = $(PNR_REPO)/syn/pnr/pdn.tcl
 endif
 ifneq ($(PNR_DIE_$(PNR_UNIT)),)
 export DIE_AREA = $(PNR_DIE_$(PNR_UNIT))
