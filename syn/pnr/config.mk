@@ -79,6 +79,17 @@ export MACRO_PLACE_HALO = 2 2
 # small units
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# Clock sinks clustered at most 20 um across and ten to a leaf buffer, on
+# the units whose registered outputs sit far from the middle of the die. With
+# the tool's default clusters a leaf buffer of the output queue hung off a
+# long wire with 108 ps of input slew, and its flops clocked 45 ps after the
+# reference flop, which a registered output cannot absorb.
+PNR_TIGHT_CLOCK = mcq_output_queue mcq_match_engine mcq_ingress_buffer
+ifneq ($(filter $(PNR_UNIT),$(PNR_TIGHT_CLOCK)),)
+export CTS_CLUSTER_DIAMETER = 20
+export CTS_CLUSTER_SIZE = 10
+endif
+
 # Buffer the inputs only. A buffer between a registered output and its pin
 # adds about 30 ps to the 150 ps that the unit boundaries allow it, and the
 # resizer still sizes the driver and buffers a long wire where slew or
