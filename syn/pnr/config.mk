@@ -97,8 +97,12 @@ endif
 export BUFFER_PORTS_ARGS = -inputs
 
 # Repair hold to 10 ps above zero. The estimate after global routing runs a
-# few ps ahead of the extracted parasitics on short input paths.
-export HOLD_SLACK_MARGIN = 10
+# few ps ahead of the extracted parasitics on short input paths. In the
+# register block the routed clock wire to a counter RAM macro grew by 15 ps
+# over the estimate, and the macro's hold time comes from its one Liberty
+# file at both corners, so its repair aims 25 ps above zero.
+PNR_HOLD_MARGIN_mcq_csr = 25
+export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),10)
 
 # The register block's configuration flops drive their pins and also the
 # read-back and write merge, and after the clock tree some of those outputs
