@@ -99,6 +99,7 @@ module mcq_ingress_order
   // Counts per VOQ
   barrier_t [    NUM_VOQ-1:0] enqueued;
   barrier_t [    NUM_VOQ-1:0] claimed;
+  barrier_t [    NUM_VOQ-1:0] claimed_next;
   len_t     [    NUM_VOQ-1:0] released;
   logic     [    NUM_VOQ-1:0] below_limit;
 
@@ -126,7 +127,9 @@ module mcq_ingress_order
   // VOQs drained by a port disable, and the multicast count each drain saw
   logic     [    NUM_VOQ-1:0] draining;
   logic     [    NUM_VOQ-1:0] stale;
+  logic     [    NUM_VOQ-1:0] stale_next;
   barrier_t [    NUM_VOQ-1:0] stale_mark;
+  barrier_t [    NUM_VOQ-1:0] stale_mark_next;
 
   // Enqueue decision
   logic                       enqueue_unicast;
@@ -345,6 +348,27 @@ module mcq_ingress_order
   assign q_unreleased    = voq_len[q_voq] - released[q_voq];
   assign q_last          = q_unreleased == '0;
 
+  // Claim counts. A reclaim of the class's multicast queue counts every
+  // enqueued cell as claimed.
+  always_comb begin
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      logic   claim_hit;
+      logic   remove_hit;
+      class_t v_class;
+      port_t  v_output;
+
+      v_class = class_t'(v % NUM_CLASSES);
+      v_output = port_t'(v / NUM_CLASSES);
+      claim_hit = claim_valid && (claim_class == v_class) && claim_outputs[v_output];
+      remove_hit = remove_valid && (remove_class == v_class) && remove_outputs[v_output];
+      if (sync_valid && (sync_class == v_class)) begin
+        claimed_next[v] = enqueued[v];
+      end else begin
+        claimed_next[v] = claimed[v] + barrier_t'(claim_hit) + barrier_t'(remove_hit);
+      end
+    end
+  end
+
   // Per-VOQ state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -364,8 +388,6 @@ module mcq_ingress_order
         logic   last_hit;
         logic   move_hit;
         logic   mcast_hit;
-        logic   claim_hit;
-        logic   remove_hit;
         class_t v_class;
         port_t  v_output;
 
@@ -377,15 +399,9 @@ module mcq_ingress_order
         move_hit = d_valid && (d_voq == voq_t'(v));
         mcast_hit   = enqueue_valid && enqueue_mcast && (enqueue_class == v_class)
             && enqueue_fanout[v_output];
-        claim_hit = claim_valid && (claim_class == v_class) && claim_outputs[v_output];
-        remove_hit = remove_valid && (remove_class == v_class) && remove_outputs[v_output];
 
         enqueued[v] <= enqueued[v] + barrier_t'(mcast_hit);
-        if (sync_valid && (sync_class == v_class)) begin
-          claimed[v] <= enqueued[v];
-        end else begin
-          claimed[v] <= claimed[v] + barrier_t'(claim_hit) + barrier_t'(remove_hit);
-        end
+        claimed[v] <= claimed_next[v];
         released[v] <= released[v] + len_t'(enqueue_hit && enqueue_release)
             + len_t'(walk_grant[v]) - len_t'(dequeue_hit);
 
@@ -464,32 +480,42 @@ module mcq_ingress_order
   // VOQ have named the output, and the mark holds until the claims and
   // removals reach that count. Arrivals after the fall of port_up no longer
   // name the output, so the count stands still while the port is down.
+  always_comb begin
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      if (draining[v]) begin
+        stale_next[v]      = 1'b1;
+        stale_mark_next[v] = enqueued[v];
+      end else begin
+        stale_next[v] = stale[v] && (claimed[v] != stale_mark[v])
+            && !(sync_valid && (sync_class == class_t'(v % NUM_CLASSES)));
+        stale_mark_next[v] = stale_mark[v];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stale <= '0;
     end else begin
-      for (int v = 0; v < NUM_VOQ; v++) begin
-        if (draining[v]) begin
-          stale[v] <= 1'b1;
-        end else if ((claimed[v] == stale_mark[v])
-            || (sync_valid && (sync_class == class_t'(v % NUM_CLASSES)))) begin
-          stale[v] <= 1'b0;
-        end
-      end
+      stale <= stale_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int v = 0; v < NUM_VOQ; v++) begin
-      if (draining[v]) begin
-        stale_mark[v] <= enqueued[v];
-      end
-    end
+    stale_mark <= stale_mark_next;
   end
 
-  always_comb begin
-    for (int v = 0; v < NUM_VOQ; v++) begin
-      order_stale[v%NUM_CLASSES][v/NUM_CLASSES] = stale[v] && (claimed[v] != stale_mark[v]);
+  // The stale mask leaves the unit as a flop, so it is registered from the
+  // next values of its terms and shows exactly what the comparison on the
+  // current counts would.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_stale <= '0;
+    end else begin
+      for (int v = 0; v < NUM_VOQ; v++) begin
+        order_stale[v%NUM_CLASSES][v/NUM_CLASSES] <= stale_next[v]
+            && (claimed_next[v] != stale_mark_next[v]);
+      end
     end
   end
 
@@ -549,13 +575,16 @@ module mcq_ingress_order
       .count    (inc_count)
   );
 
+  // Plain and conditional increments have a flop each, so that both leave
+  // the unit straight from a flop
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       inc_valid <= 1'b0;
       inc_cond  <= 1'b0;
     end else begin
-      inc_valid <= enqueue_inc || dequeue_topup || inc_pop || inc_direct;
-      inc_cond  <= inc_direct && pick_cond;
+      inc_valid <= (enqueue_inc || dequeue_topup || inc_pop || inc_direct)
+          && !(inc_direct && pick_cond);
+      inc_cond <= inc_direct && pick_cond;
     end
   end
 
@@ -564,9 +593,9 @@ module mcq_ingress_order
         : pick_voq;
   end
 
-  assign count.inc_valid      = inc_valid && !inc_cond;
+  assign count.inc_valid      = inc_valid;
   assign count.inc_voq        = inc_voq;
-  assign count.cond_inc_valid = inc_valid && inc_cond;
+  assign count.cond_inc_valid = inc_cond;
   assign count.cond_inc_voq   = inc_voq;
 
   // Group events take a cycle that no enqueue or top-up increment needs, ahead
